@@ -57,7 +57,7 @@ TOP_RESULTS  := $(patsubst %,$(RESULTS)/%.result,$(TOP_TESTS))
 define unit_rule
 $(RESULTS)/$(1).result: $$($(1)_SRCS) rtl/lint/waivers.vlt
 	@mkdir -p $(RESULTS) $(BUILD)/unit
-	@dv/run_test.sh $(1) "$$($(1)_XFAIL)" $(TEST_LIMIT) \
+	@RESULTS=$(RESULTS) dv/run_test.sh $(1) "$$($(1)_XFAIL)" $(TEST_LIMIT) \
 	  "$(VERILATOR) $(VFLAGS) $$($(1)_FLAGS) --top-module $$($(1)_TOP) -Mdir $(BUILD)/unit/$(1) $$($(1)_SRCS)" \
 	  "$(BUILD)/unit/$(1)/V$$($(1)_TOP) $$($(1)_ARGS)"
 endef
@@ -76,7 +76,7 @@ $(foreach b,$(TOP_BUILDS),$(eval $(call build_rule,$(b))))
 define top_rule
 $(RESULTS)/$(1).result: $(BUILD)/top/$$($(1)_BUILD)/V$$($$($(1)_BUILD)_TB)
 	@mkdir -p $(RESULTS)
-	@dv/run_test.sh $(1) "$$($(1)_XFAIL)" $(TEST_LIMIT) "" \
+	@RESULTS=$(RESULTS) dv/run_test.sh $(1) "$$($(1)_XFAIL)" $(TEST_LIMIT) "" \
 	  "$(BUILD)/top/$$($(1)_BUILD)/V$$($$($(1)_BUILD)_TB) $$($(1)_ARGS)"
 endef
 $(foreach t,$(TOP_TESTS),$(eval $(call top_rule,$(t))))

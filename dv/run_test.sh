@@ -5,7 +5,7 @@
 # Usage: run_test.sh NAME XFAIL LIMIT_SECONDS BUILD_COMMAND RUN_COMMAND
 set -u
 name=$1 xfail=$2 limit=$3 build_cmd=$4 run_cmd=$5
-results=build/results
+results=${RESULTS:-build/results}
 log=$results/$name.log
 result=$results/$name.result
 mkdir -p "$results"

@@ -9,6 +9,10 @@ DV_ENV := dv/env/epm_tb_waivers.vlt \
           dv/env/epm_scoreboard_pkg.sv dv/env/epm_apb_agent_pkg.sv dv/env/epm_fw_cfg_pkg.sv \
           dv/env/epm_host_agent_pkg.sv dv/env/epm_phy_monitor_pkg.sv dv/env/epm_env_pkg.sv
 
+# Test packages: the base class first, the area packages, then the selection
+DV_TESTS := dv/tests/epm_test_base_pkg.sv $(sort $(wildcard dv/tests/epm_tests_*pkg.sv)) \
+            dv/tests/epm_test_registry_pkg.sv
+
 # Every run starts the design from random state on a fixed seed.
 TOP_RUN := +verilator+rand+reset+2
 
@@ -27,7 +31,7 @@ model_selftest_ARGS  := +verilator+seed+1
 TOP_BUILDS += direct
 direct_TB    := tb_direct
 direct_FLAGS := --timescale 1ps/1fs
-direct_SRCS  := $(shell cat rtl/epm_direct.f) $(DV_ENV) dv/tests/epm_tests_pkg.sv \
+direct_SRCS  := $(shell cat rtl/epm_direct.f) $(DV_ENV) $(DV_TESTS) \
                 dv/tb/epm_tb_dram.sv dv/tb/tb_direct.sv
 
 TOP_TESTS += direct_smoke
@@ -107,7 +111,7 @@ direct_bandwidth_XFAIL := 1
 TOP_BUILDS     += switched
 switched_TB    := tb_switched
 switched_FLAGS := --timescale 1ps/1fs
-switched_SRCS  := $(shell cat rtl/epm_switched.f) $(DV_ENV) dv/tests/epm_tests_pkg.sv \
+switched_SRCS  := $(shell cat rtl/epm_switched.f) $(DV_ENV) $(DV_TESTS) \
                   dv/tb/epm_tb_dram.sv dv/tb/tb_switched.sv
 
 TOP_TESTS += switched_smoke
@@ -137,3 +141,6 @@ switched_random_ember_ARGS  := +test=random +verilator+seed+9909 $(TOP_RUN)
 TOP_TESTS += switched_reset_host
 switched_reset_host_BUILD := switched
 switched_reset_host_ARGS  := +test=reset_host +verilator+seed+9910 $(TOP_RUN)
+
+# ---- Tests of each area ----
+-include $(sort $(wildcard dv/tests/*.mk))

@@ -8,7 +8,8 @@ module tb_switched;
   import epm_reg_pkg::*;
   import epm_tb_pkg::*;
   import epm_env_pkg::*;
-  import epm_tests_pkg::*;
+  import epm_test_base_pkg::*;
+  import epm_test_registry_pkg::*;
 
   // ==========================================================================
   // Clocks

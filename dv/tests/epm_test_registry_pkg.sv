@@ -1,0 +1,16 @@
+// ============================================================================
+// epm_test_registry_pkg.sv  Test selection by name
+// ============================================================================
+
+package epm_test_registry_pkg;
+
+  import epm_env_pkg::*;
+  import epm_test_base_pkg::*;
+
+  function automatic epm_test make_test(input string name, input epm_env env);
+    epm_test test;
+    test = epm_tests_pkg::make_test(name, env);
+    return test;
+  endfunction
+
+endpackage
