@@ -108,9 +108,8 @@ A write response with status OK is the write completion. It is sent once the
 write has been admitted into the transaction tracker, at which point every read
 admitted later observes it (section 4).
 
-The load hint is computed from the host's own queue occupancy, its token-bucket
-state and the occupancy of the shared tracker. It is advisory, and no test checks
-its value beyond its range.
+The load hint is computed from the host's own pool occupancy, its token-bucket
+state and the occupancy of the shared tracker by the rule of section 12.3.
 
 2.4 Message Checks
 ------------------
@@ -547,8 +546,8 @@ Timing registers must be written while ``CTRL.ENABLE`` is 0.
    0x0300   QOS_RSV         RSV_READ     4:0     4         RW, read entries per subchannel kept for
                                                            the latency class
    \                        RSV_WRITE    12:8    2         RW, write entries kept likewise
-   0x0304   CLEAR_RATE      MIN_RATE     15:0    16        RW, background clear grants per 1,024 cycles
-                                                           below which the clear outranks bandwidth
+   0x0304   CLEAR_RATE      MIN_RATE     15:0    16        RW, background zero writes per 1,024 cycles
+                                                           guaranteed under load (section 12.2)
    0x0308   SCRUB_RATE      MIN_RATE     15:0    0         RW, same for patrol scrub
    0x0400   EXT_CMD         EXTENT       8:0     0         WO, writing starts a command
    \                        HOST         19:16   0         WO
@@ -722,3 +721,116 @@ README. Times are taken in picoseconds and converted to core cycles of 1,666.7 p
 Peak bandwidth is one line per subchannel every two core cycles, 76.8 GB/s for the
 block. The idle latency for the latency-class targets is the request-to-response
 time of a read to a closed bank on an idle block.
+
+12 Admission and Quality of Service
+===================================
+
+12.1 Classes and Token Buckets
+------------------------------
+
+Every host has one queue per class in the ingress pool of its port. Admission
+grants at most two requests per core cycle, to different subchannels, and takes
+the head of a queue only. Within one subchannel it ranks the requests below from
+first to last, and requests of one rank share the subchannel round robin.
+
+.. table:: Admission ranks
+
+   ====  ===================================================================
+   Rank  Requests
+   ====  ===================================================================
+   1     Latency-class requests
+   2     Zero writes of a demanded clear region (section 3.3)
+   3     Background clear or scrub behind its minimum rate (section 12.2)
+   4     Bandwidth-class requests of a host in profile
+   5     Bandwidth-class requests of a host out of profile
+   6     Background clear on idle capacity (section 12.2)
+   7     Patrol scrub
+   ====  ===================================================================
+
+Each host has a token bucket that holds tokens in units of 1/256 line. It gains
+``RATE`` tokens every core cycle up to ``DEPTH`` lines, and each admitted
+bandwidth-class request of an in-profile host spends one line. A host is in
+profile while its bucket holds at least one line after the spending of every
+request already admitted. An out-of-profile host is served at rank 5, or not at
+all while its ``CAP_MODE`` is set. Latency-class requests neither spend tokens
+nor wait for them. A bandwidth-class request or a background write is admitted to
+a subchannel only while more than ``RSV_READ`` read entries (for a read) or
+``RSV_WRITE`` write entries (for a write) of that subchannel are free, and a
+host read only while fewer than ``READ_LIMIT`` reads of the host are in flight
+between admission and their response.
+
+12.2 Background Clear
+---------------------
+
+The background clear of section 3.3 takes only the DRAM capacity that host
+traffic leaves idle, plus a programmed minimum rate. A zero write of the
+background clear is admitted on idle capacity (rank 6) to subchannel ``s`` only
+when all of the conditions below hold in that core cycle:
+
+* no host request is admitted to ``s``,
+* no host read of ``s`` is in the tracker, in stage B or in the cycle between
+  the grant and stage B,
+* fewer than 8 writes of ``s`` are in the tracker, in stage B or in the cycle
+  between the grant and stage B.
+
+The clear therefore never holds more than 8 write entries of a subchannel on
+idle capacity, and with ``WR_HIGH`` above 8 it never starts a write drain by
+itself. Zero writes demanded by a held host write (rank 2) are not limited by
+these conditions.
+
+The minimum rate ``MIN_RATE`` of register ``CLEAR_RATE`` is given in zero writes
+per 1,024 core cycles. An accumulator, zero at reset, gains ``MIN_RATE`` in every
+core cycle in which a background zero write is ready for admission, and loses
+1,024 in every cycle in which one is admitted, at any rank. It is held between 0
+and 2,048. While it holds 1,024 or more, the ready zero write ranks at 3 and is
+admitted under the reservation rule of section 12.1 alone. With
+every subchannel saturated by host reads the clear therefore advances by
+``MIN_RATE`` zero writes per 1,024 core cycles, up to one per cycle, and with
+``MIN_RATE`` at 0 it does not advance. Each zero write is one WR command at the
+PHY interface. The patrol scrub uses the same accumulator rule with the
+``MIN_RATE`` of register ``SCRUB_RATE``.
+
+12.3 Load Hint
+--------------
+
+Each host has a load hint that is refreshed every core cycle. A response carries
+the hint of its host in the core cycle in which the response enters the port's
+response FIFO, which is the cycle that ends its latency sample (section 9.6). The
+hint of host ``h`` in core cycle ``n`` is computed from the quantities below, each
+taken in core cycle ``n - 2``.
+
+.. table:: Load hint inputs
+
+   ========  ====================================================================
+   Quantity  Meaning
+   ========  ====================================================================
+   ``Q``     Requests of host ``h`` in the ingress pool, both classes. A request
+             is counted from the cycle after it is written into the pool until
+             the cycle in which admission grants it. A read that skips stage A
+             is never counted.
+   ``C``     ``CREDITS_LAT + CREDITS_BW`` of host ``h``
+   ``B``     1 when host ``h`` has a bandwidth-class request in the pool and is
+             out of profile (section 12.1), else 0
+   ``K``     ``CAP_MODE`` of host ``h``
+   ``F``     Free tracker entries over all eight partitions, as reported to
+             admission (0 to 256)
+   ========  ====================================================================
+
+The hint is the highest of the three levels below, with light as 0, moderate as
+1, heavy as 2 and severe as 3.
+
+.. table:: Load hint levels
+
+   =========  ================================================================
+   Level      Value
+   =========  ================================================================
+   Pool       Severe when ``Q > 0`` and ``4Q >= 3C``, else heavy when
+              ``Q > 0`` and ``4Q >= 2C``, else moderate when ``Q > 0`` and
+              ``4Q >= C``, else light
+   Tokens     Heavy when ``B = 1`` and ``K = 1``, moderate when ``B = 1`` and
+              ``K = 0``, else light
+   Tracker    Heavy when ``F < 16``, moderate when ``F < 64``, else light
+   =========  ================================================================
+
+After a core reset the hint of every host is light until the rule gives another
+value.
