@@ -257,15 +257,15 @@ outcome wherever requests meet on one line or resource.
    Host write to an uncleared region           Waits for its region to be cleared, then admitted
                                                and completed, and later reads see it
    Scrub write-back against host or clear      Write-back dropped if any write to the line was
-   write                                       admitted after the scrub read
+   write                                       admitted after the scrub read (section 5.6)
    Release with requests in flight             Requests admitted before the release complete
                                                normally, later ones get ACCESS, and the extent
                                                becomes Free only after all of them finished
    Reassign or Add while all clear slots busy  Result BUSY, no state change
    Shadow commit during traffic                Each request is decoded wholly with the old or
                                                wholly with the new ranges
-   Host and scrub read one uncorrectable line  Host gets poison, the UE counter counts both
-                                               detections, the capture keeps the first report
+   Host and scrub read one uncorrectable line  Host gets poison, both detections are counted
+                                               and the capture keeps the first (section 5.4)
    Two hosts write one line                    Impossible, since a line belongs to one extent
                                                and an extent to one host
    ==========================================  ==================================================
@@ -275,21 +275,21 @@ written may complete normally or get ACCESS, and the order is free. After the
 Release has completed (``EXT_STATUS.BUSY`` reads 0), every access to the extent by
 its old owner gets ACCESS, and a later owner reads zeros until it writes.
 
-5 Errors
-========
+5 Errors and Patrol Scrub
+=========================
 
-The table lists every error the block detects and what it does. Every counter is
-16 bits and saturates. The first-error capture holds the first CE, UE or access
-report after it was re-armed, and the lowest-numbered source wins within one
-cycle. For an access error found at decode the capture holds the host line
-address, and for one found again at admission that address reads zero.
+5.1 Error Reports
+-----------------
+
+The table lists every error the block detects and what it does. Counters,
+capture and interrupts are described in the sections that follow.
 
 .. table:: Errors
 
    ==================================  ===============================  ==========  =========  =============
    Error                               Response                         Counter     Capture    Interrupt
    ==================================  ===============================  ==========  =========  =============
-   Malformed message (section 2.4)     MALFORMED                        MALFORMED   no         MALFORM
+   Malformed message (section 2.4)     MALFORMED                        MALFORM     no         MALFORM
    Message without a credit            None, message dropped            none        no         PROTOCOL
    Access outside ranges or extents    ACCESS                           ACCESS      yes        ACCESS
    Correctable ECC error               Corrected data                   CE          yes        CE
@@ -303,9 +303,119 @@ The ECC code is a (40,32) Hsiao SEC-DED code per beat, with data in bits 31:0 an
 check bits in bits 39:32. All-zero data has all-zero check bits. A line whose
 beats all decode cleanly is returned as stored, a line with single-bit errors is
 corrected, and a line with any uncorrectable beat is returned with poison set and
-undefined data. One report is counted per line, not per beat, and it carries the
-syndrome of the lowest faulty beat. Patrol scrub detections are counted in
-the same counters, with the ``SCRUB`` bit set in the capture.
+undefined data.
+
+5.2 ECC Detections
+------------------
+
+An ECC detection is made by a read that fetches its line from the DRAM, which is
+either a host read or a scrub read. A read served from the write buffer or by zero
+fill never makes one. Each read makes at most one detection for its line, however
+many beats are faulty. The detection is UE if any beat is uncorrectable and CE
+otherwise, and it carries the syndrome of the lowest-numbered faulty beat.
+
+A detection belongs to the request that read the line, and it is made when that
+request's line leaves the data path of its subchannel. Two reads of one line each
+make their own detection. The data path of a subchannel passes one line a cycle,
+so two detections of one line are never made in the same cycle.
+
+5.3 Counters
+------------
+
+The error counters are listed below. Every counter is 16 bits wide, counts one per
+report and holds at 65,535. Writing 1 to its bit of ``ERR_CLEAR`` sets it to zero.
+A report made in the cycles of that write may or may not be counted, and every
+later one is counted. A detection by a host read is counted before that read's
+response reaches the host.
+
+.. table:: Error counters
+
+   ===================  =============================================================
+   Counter              Counts
+   ===================  =============================================================
+   ``ERR_CE``           CE detections of host reads and scrub reads together
+   ``ERR_UE``           UE detections of host reads and scrub reads together
+   ``ERR_SCRUB.CE``     CE detections of scrub reads alone
+   ``ERR_SCRUB.UE``     UE detections of scrub reads alone
+   ``ERR_ACCESS``       Requests answered ACCESS, at decode or at admission
+   ``ERR_MALFORM``      Messages answered MALFORMED
+   ===================  =============================================================
+
+5.4 First-Error Capture
+-----------------------
+
+The capture is armed after a core reset and after a write of 1 to
+``ERR_CLEAR.REARM``, which also sets every ``FIRST_*`` register to zero. While
+armed it takes the first CE, UE or access report and then holds it until the next
+re-arm. A report made in the cycle of the re-arm may be taken. When several
+reports are made in one cycle, the capture takes the first in the order below.
+
+#. ECC detections, subchannel 0 to 3
+#. Access errors found at decode, lane 0 upwards
+#. Access errors found at admission
+
+The fields of each kind are given below. A field not listed for a kind reads
+zero.
+
+.. table:: Capture fields by kind
+
+   ==========  ================================================================
+   Kind        Fields
+   ==========  ================================================================
+   CE, UE      ``SCRUB`` (1 for a scrub read, 0 for a host read), ``SC``,
+               ``RANK``, ``BG``, ``BANK``, ``ROW`` and ``COL`` of the line,
+               ``SYNDROME`` of the lowest faulty beat, ``ENTRY`` (the tracker
+               entry of the read within its subchannel, 0 to 31)
+   Access      ``HOST``, and the host line address in ``FIRST_HA_LO`` and
+               ``FIRST_HA_HI`` for an error found at decode. For one found at
+               admission the address reads zero and the DRAM fields hold the line.
+   ==========  ================================================================
+
+When a host read and a scrub read of one line both make a detection, both are
+counted and the capture, if armed, keeps the one whose line left the data path
+first. Which one that is depends on the scheduler and is free. This holds when
+both reach an uncorrectable line in the same cycle: ``ERR_UE`` counts two,
+``ERR_SCRUB.UE`` counts one, the host gets poison and the scrubber writes nothing
+back.
+
+5.5 Interrupts
+--------------
+
+A bit of ``INT_STATUS`` is set by every report of its kind, also one that finds
+its counter held at 65,535, and stays set until software writes 1 to it. A set and
+a clear in the same cycle leave it set. ``o_irq`` is high while any bit of
+``INT_STATUS`` is set whose ``INT_MASK`` bit is also set, and it follows a change
+of either register one core cycle later.
+
+5.6 Patrol Scrub
+----------------
+
+The patrol walker reads the pool line by line in ascending device address,
+wrapping from the last line of extent 511 to the first line of extent 0. It starts
+at line 0 after a core reset and keeps its place while ``SCRUB_CTRL.ENABLE`` is 0.
+It reads only lines whose contents belong to an owner, which are the lines of an
+Active extent and the lines of cleared regions of a Clearing extent. It skips a
+Free or Draining extent whole, and a region of a Clearing extent that has not been
+cleared, without reading them and without spending a scrub interval.
+
+The walker has one line open at a time. It starts looking for its next line once
+``SCRUB_CTRL.INTERVAL`` core cycles have passed since it started looking for the
+previous one and the previous line has finished. A line has finished when its
+read has returned and its write-back, if any, has been handed to admission. With no
+other traffic and every line owned, one scrub read is therefore handed to
+admission every ``INTERVAL`` cycles whenever ``INTERVAL`` exceeds the time one line
+takes. ``INTERVAL`` 0 acts as 1. Scrub requests are bandwidth class. ``SCRUB_RATE.MIN_RATE`` is the number of
+scrub grants per 1,024 cycles below which a waiting scrub request is raised above
+the bandwidth class at admission, and 0 never raises it.
+
+A scrub read that finds only correctable beats is followed by a write-back of the
+corrected line. A line with an uncorrectable beat is not written back. The
+write-back is dropped at admission if any other write to the line was admitted
+after the scrub read, or if the line is no longer owned (its extent is not Active
+or Clearing, or its region has not been cleared). A scrub read that reaches
+admission after its line stopped being owned is served by zero fill, so it makes
+no DRAM access and no detection. A scrub write therefore never lands in a Free,
+Draining or uncleared line.
 
 6 Extent Commands
 =================
@@ -549,7 +659,7 @@ Timing registers must be written while ``CTRL.ENABLE`` is 0.
    \                        RSV_WRITE    12:8    2         RW, write entries kept likewise
    0x0304   CLEAR_RATE      MIN_RATE     15:0    16        RW, background clear grants per 1,024 cycles
                                                            below which the clear outranks bandwidth
-   0x0308   SCRUB_RATE      MIN_RATE     15:0    0         RW, same for patrol scrub
+   0x0308   SCRUB_RATE      MIN_RATE     15:0    0         RW, same for patrol scrub (section 5.6)
    0x0400   EXT_CMD         EXTENT       8:0     0         WO, writing starts a command
    \                        HOST         19:16   0         WO
    \                        OP           26:24   0         WO, 1 Add, 2 Release, 3 Reassign
@@ -562,7 +672,8 @@ Timing registers must be written while ``CTRL.ENABLE`` is 0.
    \                        OWNER        7:4     0         RO
    \                        DIRTY        8       1         RO
    0x0500   SCRUB_CTRL      ENABLE       0       0         RW
-   \                        INTERVAL     31:8    65536     RW, cycles between scrub reads
+   \                        INTERVAL     31:8    65536     RW, core cycles between scrub reads
+                                                           (section 5.6)
    0x0510   ERR_CE          COUNT        15:0    0         RO
    0x0514   ERR_UE          COUNT        15:0    0         RO
    0x0518   ERR_ACCESS      COUNT        15:0    0         RO
@@ -572,6 +683,9 @@ Timing registers must be written while ``CTRL.ENABLE`` is 0.
    \                        ACCESS       2       0         WO, clear counter
    \                        MALFORM      3       0         WO, clear counter
    \                        REARM        4       0         WO, re-arm the first-error capture
+   \                        SCRUB        5       0         WO, clear both ERR_SCRUB counters
+   0x0524   ERR_SCRUB       CE           15:0    0         RO, scrub CE detections
+   \                        UE           31:16   0         RO, scrub UE detections
    0x0530   FIRST_INFO      VALID        0       0         RO
    \                        KIND         2:1     0         RO, 0 CE, 1 UE, 2 access
    \                        SCRUB        3       0         RO
@@ -582,6 +696,7 @@ Timing registers must be written while ``CTRL.ENABLE`` is 0.
    \                        HOST         19:16   0         RO
    \                        SYNDROME     31:24   0         RO
    0x0534   FIRST_RC        ROW          16:0    0         RO
+   \                        ENTRY        21:17   0         RO, tracker entry of an ECC detection
    \                        COL          29:24   0         RO
    0x0538   FIRST_HA_LO     ADDR         31:0    0         RO, host line address bits 31:0 (access)
    0x053C   FIRST_HA_HI     ADDR         9:0     0         RO, host line address bits 41:32
