@@ -12,7 +12,7 @@ JOBS       ?= $(shell nproc)
 TEST_LIMIT ?= 900
 
 VFLAGS     := --binary --timing --assert -Wall --x-initial unique -j $(JOBS) \
-              -CFLAGS -O1 rtl/lint/waivers.vlt
+              -CFLAGS -O1 -Idv/tb rtl/lint/waivers.vlt
 BUILDS     := direct switched
 direct_TOP   := epm_direct_top
 switched_TOP := epm_switched_top
@@ -45,6 +45,7 @@ elab:
 	done
 
 # ---- Tests ----
+TB_UTIL    := dv/common/epm_tb_util_pkg.sv
 UNIT_TESTS :=
 TOP_BUILDS :=
 TOP_TESTS  :=
