@@ -6,6 +6,7 @@ module tb_epm_ddr5_model;
 
   import epm_pkg::*;
   import epm_ddr5_ref_cfg::*;
+  import epm_tb_util_pkg::*;
 
   // ==========================================================================
   // Parameters
@@ -84,7 +85,6 @@ module tb_epm_ddr5_model;
   // ==========================================================================
 
   longint                 cycle_index;
-  int                     failures;
   int                     case_number;
   string                  case_name;
   longint                 case_base;
@@ -218,8 +218,10 @@ module tb_epm_ddr5_model;
     return 'h100 + case_number * 8 + offset;
   endfunction
 
+  epm_rng rng = new(32'hdd5e_0001);
+
   function automatic epm_beat_t random_beat();
-    return BEAT_W'({$urandom(), $urandom()});
+    return BEAT_W'(rng.next64());
   endfunction
 
   function automatic epm_burst_t random_burst();
@@ -235,9 +237,8 @@ module tb_epm_ddr5_model;
     return burst;
   endfunction
 
-  function automatic void fail(input string text);
-    failures++;
-    $display("FAIL %s: %s", case_name, text);
+  function automatic void fail_case(input string text);
+    fail($sformatf("%s: %s", case_name, text));
   endfunction
 
   // ==========================================================================
@@ -370,9 +371,9 @@ module tb_epm_ddr5_model;
       beat     = 8 * cycle_index + longint'(lane);
       expected = rexp_known.exists(beat);
       if (rddata_valid[lane] != expected) begin
-        fail($sformatf("read data valid is %0d at beat %0d", rddata_valid[lane], beat));
+        fail_case($sformatf("read data valid is %0d at beat %0d", rddata_valid[lane], beat));
       end else if (expected && rexp_known[beat] && rddata[lane] != rexp_data[beat]) begin
-        fail($sformatf("read beat %0d is %h, expected %h", beat, rddata[lane], rexp_data[beat]));
+        fail_case($sformatf("read beat %0d is %h, expected %h", beat, rddata[lane], rexp_data[beat]));
       end
       if (expected) begin
         rexp_known.delete(beat);
@@ -429,10 +430,7 @@ module tb_epm_ddr5_model;
     forever #1 clk = ~clk;
   end
 
-  initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $fatal(1, "watchdog expired after %0d cycles", WATCHDOG_CYCLES);
-  end
+  initial watchdog("tb_epm_ddr5_model", 2 * longint'(WATCHDOG_CYCLES));
 
   // ==========================================================================
   // Case framework
@@ -461,7 +459,7 @@ module tb_epm_ddr5_model;
     hits  = u_model.rule_violations(rule) - before_rule[rule];
     expected_total += longint'(expected);
     if (total != longint'(expected) || (expected != 0 && hits != longint'(expected))) begin
-      fail(
+      fail_case(
           $sformatf(
           "expected %0d %s, model counted %0d of %0d violations", expected, rule.name(), hits, total
           ));
@@ -499,7 +497,7 @@ module tb_epm_ddr5_model;
     end_legal();
     counts_end = u_model.counters();
     if (counts_end.row_hits - counts_start.row_hits != 6) begin
-      fail($sformatf("row hits %0d, expected 6", counts_end.row_hits - counts_start.row_hits));
+      fail_case($sformatf("row hits %0d, expected 6", counts_end.row_hits - counts_start.row_hits));
     end
   endtask
 
@@ -1129,7 +1127,7 @@ module tb_epm_ddr5_model;
     if (u_model.peek(
             flipped.rank, flipped.bg, flipped.bank, flipped.row, flipped.col
         ) != burst) begin
-      fail("peek does not return the poked burst");
+      fail_case("peek does not return the poked burst");
     end
 
     // Single flip on a written line, double flip on an unwritten one
@@ -1139,7 +1137,7 @@ module tb_epm_ddr5_model;
     if (u_model.peek(
             flipped.rank, flipped.bg, flipped.bank, flipped.row, flipped.col
         ) != ref_memory[line]) begin
-      fail("peek does not show the single flip");
+      fail_case("peek does not show the single flip");
     end
     u_model.inject_flip(doubled.rank, doubled.bg, doubled.bank, doubled.row, doubled.col, 9,
                         40'h02_0000_0001, 1'b0);
@@ -1155,7 +1153,7 @@ module tb_epm_ddr5_model;
     ref_stuck[line_of(stuck)]     = '0;
     ref_stuck[line_of(stuck)][15] = 40'h40_0000_0004;
     if (u_model.peek(stuck.rank, stuck.bg, stuck.bank, stuck.row, stuck.col) != burst) begin
-      fail("peek shows a stuck flip");
+      fail_case("peek shows a stuck flip");
     end
 
     // Read every line, and rewrite the stuck one
@@ -1190,14 +1188,14 @@ module tb_epm_ddr5_model;
     epm_burst_t first;
     epm_burst_t second;
     case_name = "unwritten lines";
-    if (u_model.peek(1'b0, 3'd6, 2'd2, 17'h1fff0, 6'd9) != '0) fail("unwritten line is not zero");
+    if (u_model.peek(1'b0, 3'd6, 2'd2, 17'h1fff0, 6'd9) != '0) fail_case("unwritten line is not zero");
     first  = u_fill.peek(1'b0, 3'd6, 2'd2, 17'h1fff0, 6'd9);
     second = u_fill.peek(1'b0, 3'd6, 2'd2, 17'h1fff0, 6'd10);
-    if (first == '0 || second == '0) fail("garbage fill returns zero");
-    if (first == second) fail("garbage fill does not depend on the address");
-    if (u_fill.peek(1'b0, 3'd6, 2'd2, 17'h1fff0, 6'd9) != first) fail("garbage fill is not stable");
+    if (first == '0 || second == '0) fail_case("garbage fill returns zero");
+    if (first == second) fail_case("garbage fill does not depend on the address");
+    if (u_fill.peek(1'b0, 3'd6, 2'd2, 17'h1fff0, 6'd9) != first) fail_case("garbage fill is not stable");
     for (int beat = 1; beat < BURST_BEATS; beat++) begin
-      if (first[beat] == first[0]) fail($sformatf("garbage beat %0d repeats beat 0", beat));
+      if (first[beat] == first[0]) fail_case($sformatf("garbage beat %0d repeats beat 0", beat));
     end
     $display("case %-44s ok", case_name);
   endtask
@@ -1221,7 +1219,7 @@ module tb_epm_ddr5_model;
     int actual;
     actual = u_model.refresh_owed(rank[0], BANK_W'(index));
     if (actual != owed)
-      fail($sformatf("r%0d b%0d owes %0d, expected %0d", rank, index, actual, owed));
+      fail_case($sformatf("r%0d b%0d owes %0d, expected %0d", rank, index, actual, owed));
   endtask
 
   task automatic case_refresh_normal();
@@ -1333,28 +1331,28 @@ module tb_epm_ddr5_model;
     epm_ddr5_counts_t counts;
     counts    = u_model.counters();
     case_name = "command counters";
-    if (counts.act != tally.act) fail($sformatf("ACT %0d, sent %0d", counts.act, tally.act));
-    if (counts.rd != tally.rd) fail($sformatf("RD %0d, sent %0d", counts.rd, tally.rd));
-    if (counts.wr != tally.wr) fail($sformatf("WR %0d, sent %0d", counts.wr, tally.wr));
+    if (counts.act != tally.act) fail_case($sformatf("ACT %0d, sent %0d", counts.act, tally.act));
+    if (counts.rd != tally.rd) fail_case($sformatf("RD %0d, sent %0d", counts.rd, tally.rd));
+    if (counts.wr != tally.wr) fail_case($sformatf("WR %0d, sent %0d", counts.wr, tally.wr));
     if (counts.rd_ap != tally.rd_ap)
-      fail($sformatf("RDA %0d, sent %0d", counts.rd_ap, tally.rd_ap));
+      fail_case($sformatf("RDA %0d, sent %0d", counts.rd_ap, tally.rd_ap));
     if (counts.wr_ap != tally.wr_ap)
-      fail($sformatf("WRA %0d, sent %0d", counts.wr_ap, tally.wr_ap));
-    if (counts.pre != tally.pre) fail($sformatf("PRE %0d, sent %0d", counts.pre, tally.pre));
+      fail_case($sformatf("WRA %0d, sent %0d", counts.wr_ap, tally.wr_ap));
+    if (counts.pre != tally.pre) fail_case($sformatf("PRE %0d, sent %0d", counts.pre, tally.pre));
     if (counts.preab != tally.preab)
-      fail($sformatf("PREAB %0d, sent %0d", counts.preab, tally.preab));
+      fail_case($sformatf("PREAB %0d, sent %0d", counts.preab, tally.preab));
     if (counts.presb != tally.presb)
-      fail($sformatf("PRESB %0d, sent %0d", counts.presb, tally.presb));
+      fail_case($sformatf("PRESB %0d, sent %0d", counts.presb, tally.presb));
     if (counts.refab != tally.refab)
-      fail($sformatf("REFAB %0d, sent %0d", counts.refab, tally.refab));
+      fail_case($sformatf("REFAB %0d, sent %0d", counts.refab, tally.refab));
     if (counts.refsb != tally.refsb)
-      fail($sformatf("REFSB %0d, sent %0d", counts.refsb, tally.refsb));
-    if (counts.mrw != tally.mrw) fail($sformatf("MRW %0d, sent %0d", counts.mrw, tally.mrw));
-    if (counts.mpc != tally.mpc) fail($sformatf("MPC %0d, sent %0d", counts.mpc, tally.mpc));
+      fail_case($sformatf("REFSB %0d, sent %0d", counts.refsb, tally.refsb));
+    if (counts.mrw != tally.mrw) fail_case($sformatf("MRW %0d, sent %0d", counts.mrw, tally.mrw));
+    if (counts.mpc != tally.mpc) fail_case($sformatf("MPC %0d, sent %0d", counts.mpc, tally.mpc));
     for (int rank = 0; rank < RANKS; rank++) begin
       for (int index = 0; index < BANKS_PER_BG; index++) begin
         if (u_model.refresh_count(rank[0], BANK_W'(index)) != tally_refresh[rank][index]) begin
-          fail($sformatf(
+          fail_case($sformatf(
                "r%0d b%0d refreshed %0d times, sent %0d",
                rank,
                index,
@@ -1367,11 +1365,11 @@ module tb_epm_ddr5_model;
       end
     end
     if (u_model.violations() != expected_total) begin
-      fail($sformatf("%0d violations in all, expected %0d", u_model.violations(), expected_total));
+      fail_case($sformatf("%0d violations in all, expected %0d", u_model.violations(), expected_total));
     end
     if (u_model.dram_clock() != 4 * longint'(cycle_index))
-      fail("model and testbench clocks differ");
-    if (counts.act == 0 || counts.refsb == 0) fail("counters were not exercised");
+      fail_case("model and testbench clocks differ");
+    if (counts.act == 0 || counts.refsb == 0) fail_case("counters were not exercised");
   endtask
 
   initial begin
@@ -1386,7 +1384,6 @@ module tb_epm_ddr5_model;
     timing         = ref_timing();
     refresh        = '0;
     cycle_index    = 0;
-    failures       = 0;
     case_number    = 0;
     expected_total = 0;
     tally          = '{default: 0};
@@ -1421,9 +1418,7 @@ module tb_epm_ddr5_model;
     case_reset();
     check_counters();
 
-    if (failures != 0) $fatal(1, "%0d checks failed", failures);
-    $display("TEST PASSED");
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -4,6 +4,8 @@
 
 module tb_epm_arbiters;
 
+  import epm_tb_util_pkg::*;
+
   localparam int PICK_CONFIGS = 5;
   localparam int PICK_SIZES[PICK_CONFIGS] = '{1, 3, 8, 33, 64};
   localparam int RR_CONFIGS = 4;
@@ -15,50 +17,24 @@ module tb_epm_arbiters;
   localparam longint WATCHDOG_TIME = 64'(CYCLES + 1000) * 2 * HALF_PERIOD;
   localparam int CONFIGS = PICK_CONFIGS + RR_CONFIGS + AGE_CONFIGS;
 
-  // ---- Random source ----
-  // The class is local to this testbench, not a file of its own.
-  // verilator lint_off DECLFILENAME
-  class tb_rng;
-    local int unsigned state;
-
-    function new(int unsigned seed);
-      state = (seed == 0) ? 32'd1 : seed;
-    endfunction
-
-    function int unsigned next();
-      state ^= state << 13;
-      state ^= state >> 17;
-      state ^= state << 5;
-      return state;
-    endfunction
-
-    function int unsigned below(int unsigned limit);
-      return next() % limit;
-    endfunction
-
-    function bit chance(int unsigned percent);
-      return below(100) < percent;
-    endfunction
-
-    // Request vector of a random density, including empty and single bits
-    function logic [63:0] request(int size);
-      logic [63:0] vector;
-      int          density;
-      vector  = '0;
-      density = int'(below(5));
-      for (int i = 0; i < size; i++) begin
-        case (density)
-          0: vector[i] = 1'b0;
-          1: vector[i] = below(size) == 0;
-          2: vector[i] = chance(20);
-          3: vector[i] = chance(50);
-          default: vector[i] = chance(90);
-        endcase
-      end
-      return vector;
-    endfunction
-  endclass
-  // verilator lint_on DECLFILENAME
+  // ---- Random requests ----
+  // Request vector of a random density, including empty and single bits
+  function automatic logic [63:0] request(epm_rng rng, int size);
+    logic [63:0] vector;
+    int          density;
+    vector  = '0;
+    density = int'(rng.below(5));
+    for (int i = 0; i < size; i++) begin
+      case (density)
+        0: vector[i] = 1'b0;
+        1: vector[i] = rng.below(size) == 0;
+        2: vector[i] = rng.chance(20);
+        3: vector[i] = rng.chance(50);
+        default: vector[i] = rng.chance(90);
+      endcase
+    end
+    return vector;
+  endfunction
 
   // ---- Clock ----
   logic clk;
@@ -67,10 +43,7 @@ module tb_epm_arbiters;
   always #HALF_PERIOD clk = ~clk;
 
   // ---- Watchdog ----
-  initial begin
-    #(WATCHDOG_TIME);
-    $fatal(1, "tb_epm_arbiters: watchdog expired");
-  end
+  initial watchdog("tb_epm_arbiters", WATCHDOG_TIME);
 
   logic [CONFIGS-1:0] done;
 
@@ -94,7 +67,7 @@ module tb_epm_arbiters;
     );
 
     initial begin : run
-      tb_rng         rng;
+      epm_rng         rng;
       logic  [N-1:0] expected;
       int            first;
 
@@ -102,7 +75,7 @@ module tb_epm_arbiters;
       req = '0;
       for (int cycle = 0; cycle < CYCLES; cycle++) begin
         @(negedge clk);
-        req = N'(rng.request(N));
+        req = N'(request(rng, N));
         if (N <= 8 && cycle < (1 << N)) req = N'(cycle);
         #1;
 
@@ -147,7 +120,7 @@ module tb_epm_arbiters;
     );
 
     initial begin : run
-      tb_rng rng;
+      epm_rng rng;
       int    pointer;
       int    expected;
       int    waiting [N];
@@ -174,7 +147,7 @@ module tb_epm_arbiters;
           for (int i = 0; i < N; i++) waiting[i] = 0;
         end
 
-        req     = N'(rng.request(N));
+        req     = N'(request(rng, N));
         advance = rng.chance(70);
         #1;
 
@@ -250,7 +223,7 @@ module tb_epm_arbiters;
     );
 
     initial begin : run
-      tb_rng  rng;
+      epm_rng  rng;
       bit     in_use      [N];
       longint stamp       [N];
       longint next_stamp;
@@ -290,7 +263,7 @@ module tb_epm_arbiters;
         if (cycle % 400 == 0) fill_target = int'(rng.below(N + 1));
 
         // Requests, sometimes from entries not in use, which must be ignored
-        req = N'(rng.request(N));
+        req = N'(request(rng, N));
         for (int i = 0; i < N; i++) begin
           if (req[i] && !in_use[i]) ignored++;
         end
@@ -353,8 +326,7 @@ module tb_epm_arbiters;
   initial begin
     done = '0;
     wait (done == '1);
-    $display("TEST PASSED");
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -4,6 +4,8 @@
 
 module tb_epm_cdc_fifo;
 
+  import epm_tb_util_pkg::*;
+
   localparam int WIDTH = 32;
   localparam int SEQ_W = 24;
   localparam int TAG_W = WIDTH - SEQ_W;
@@ -20,38 +22,8 @@ module tb_epm_cdc_fifo;
   // Longest wait for the next delivered word with words outstanding
   localparam int PROGRESS_LIMIT = 3000;
 
-  // ---- Random source ----
-  // The class is local to this testbench, not a file of its own.
-  // verilator lint_off DECLFILENAME
-  class tb_rng;
-    local int unsigned state;
-
-    function new(int unsigned seed);
-      state = (seed == 0) ? 32'd1 : seed;
-    endfunction
-
-    function int unsigned next();
-      state ^= state << 13;
-      state ^= state >> 17;
-      state ^= state << 5;
-      return state;
-    endfunction
-
-    function int unsigned below(int unsigned limit);
-      return next() % limit;
-    endfunction
-
-    function bit chance(int unsigned percent);
-      return below(100) < percent;
-    endfunction
-  endclass
-  // verilator lint_on DECLFILENAME
-
   // ---- Watchdog ----
-  initial begin
-    #(WATCHDOG_TIME);
-    $fatal(1, "tb_epm_cdc_fifo: watchdog expired");
-  end
+  initial watchdog("tb_epm_cdc_fifo", WATCHDOG_TIME);
 
   // ---- One DUT per clock pairing ----
   logic [CONFIGS-1:0] done;
@@ -150,7 +122,7 @@ module tb_epm_cdc_fifo;
 
     // ---- Write side ----
     initial begin : write_side
-      tb_rng rng;
+      epm_rng rng;
       int    reset_left;
       bit    reset_alone;
       bit    ready_before;
@@ -246,7 +218,7 @@ module tb_epm_cdc_fifo;
 
     // ---- Read side ----
     initial begin : read_side
-      tb_rng             rng;
+      epm_rng             rng;
       int                reset_left;
       bit                reset_alone;
       bit                ready_before;
@@ -391,8 +363,7 @@ module tb_epm_cdc_fifo;
   initial begin
     done = '0;
     wait (done == '1);
-    $display("TEST PASSED");
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -4,39 +4,14 @@
 
 module tb_epm_fifo;
 
+  import epm_tb_util_pkg::*;
+
   localparam int WIDTH = 16;
   localparam int CONFIGS = 6;
   localparam int DEPTHS[CONFIGS] = '{1, 2, 3, 4, 5, 8};
   localparam int CYCLES = 40000;
   localparam int HALF_PERIOD = 834;
   localparam longint WATCHDOG_TIME = 64'(CYCLES + 1000) * 2 * HALF_PERIOD;
-
-  // ---- Random source ----
-  // The class is local to this testbench, not a file of its own.
-  // verilator lint_off DECLFILENAME
-  class tb_rng;
-    local int unsigned state;
-
-    function new(int unsigned seed);
-      state = (seed == 0) ? 32'd1 : seed;
-    endfunction
-
-    function int unsigned next();
-      state ^= state << 13;
-      state ^= state >> 17;
-      state ^= state << 5;
-      return state;
-    endfunction
-
-    function int unsigned below(int unsigned limit);
-      return next() % limit;
-    endfunction
-
-    function bit chance(int unsigned percent);
-      return below(100) < percent;
-    endfunction
-  endclass
-  // verilator lint_on DECLFILENAME
 
   // ---- Clock ----
   logic clk;
@@ -45,10 +20,7 @@ module tb_epm_fifo;
   always #HALF_PERIOD clk = ~clk;
 
   // ---- Watchdog ----
-  initial begin
-    #(WATCHDOG_TIME);
-    $fatal(1, "tb_epm_fifo: watchdog expired");
-  end
+  initial watchdog("tb_epm_fifo", WATCHDOG_TIME);
 
   // ---- One DUT per depth ----
   logic [CONFIGS-1:0] done;
@@ -82,7 +54,7 @@ module tb_epm_fifo;
     );
 
     initial begin : run
-      tb_rng             rng;
+      epm_rng             rng;
       logic  [WIDTH-1:0] model        [$];
       int                push_percent;
       int                pop_percent;
@@ -201,8 +173,7 @@ module tb_epm_fifo;
   // ---- End of test ----
   initial begin
     wait (done == '1);
-    $display("TEST PASSED");
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -4,39 +4,14 @@
 
 module tb_epm_ram_1r1w;
 
+  import epm_tb_util_pkg::*;
+
   localparam int CONFIGS = 3;
   localparam int WIDTHS[CONFIGS] = '{512, 40, 7};
   localparam int DEPTHS[CONFIGS] = '{32, 24, 2};
   localparam int CYCLES = 30000;
   localparam int HALF_PERIOD = 834;
   localparam longint WATCHDOG_TIME = 64'(CYCLES + 1000) * 2 * HALF_PERIOD;
-
-  // ---- Random source ----
-  // The class is local to this testbench, not a file of its own.
-  // verilator lint_off DECLFILENAME
-  class tb_rng;
-    local int unsigned state;
-
-    function new(int unsigned seed);
-      state = (seed == 0) ? 32'd1 : seed;
-    endfunction
-
-    function int unsigned next();
-      state ^= state << 13;
-      state ^= state >> 17;
-      state ^= state << 5;
-      return state;
-    endfunction
-
-    function int unsigned below(int unsigned limit);
-      return next() % limit;
-    endfunction
-
-    function bit chance(int unsigned percent);
-      return below(100) < percent;
-    endfunction
-  endclass
-  // verilator lint_on DECLFILENAME
 
   // ---- Clock ----
   logic clk;
@@ -45,10 +20,7 @@ module tb_epm_ram_1r1w;
   always #HALF_PERIOD clk = ~clk;
 
   // ---- Watchdog ----
-  initial begin
-    #(WATCHDOG_TIME);
-    $fatal(1, "tb_epm_ram_1r1w: watchdog expired");
-  end
+  initial watchdog("tb_epm_ram_1r1w", WATCHDOG_TIME);
 
   // ---- One DUT per shape ----
   logic [CONFIGS-1:0] done;
@@ -79,7 +51,7 @@ module tb_epm_ram_1r1w;
     );
 
     initial begin : run
-      tb_rng             rng;
+      epm_rng             rng;
       logic  [WIDTH-1:0] model         [DEPTH];
       bit                written       [DEPTH];
       logic  [WIDTH-1:0] expected;
@@ -158,8 +130,7 @@ module tb_epm_ram_1r1w;
   initial begin
     done = '0;
     wait (done == '1);
-    $display("TEST PASSED");
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -4,6 +4,8 @@
 
 module tb_epm_sync;
 
+  import epm_tb_util_pkg::*;
+
   localparam int CYCLES = 20000;
   localparam int HALF_PERIOD = 834;
   localparam longint WATCHDOG_TIME = 64'(CYCLES + 1000) * 2 * HALF_PERIOD;
@@ -14,29 +16,6 @@ module tb_epm_sync;
   localparam int RESET_STAGES[RESET_CONFIGS] = '{2, 4};
   localparam int CONFIGS = SYNC_CONFIGS + RESET_CONFIGS;
 
-  // ---- Random source ----
-  // The class is local to this testbench, not a file of its own.
-  // verilator lint_off DECLFILENAME
-  class tb_rng;
-    local int unsigned state;
-
-    function new(int unsigned seed);
-      state = (seed == 0) ? 32'd1 : seed;
-    endfunction
-
-    function int unsigned next();
-      state ^= state << 13;
-      state ^= state >> 17;
-      state ^= state << 5;
-      return state;
-    endfunction
-
-    function bit chance(int unsigned percent);
-      return (next() % 100) < percent;
-    endfunction
-  endclass
-  // verilator lint_on DECLFILENAME
-
   // ---- Clock ----
   logic clk;
 
@@ -44,10 +23,7 @@ module tb_epm_sync;
   always #HALF_PERIOD clk = ~clk;
 
   // ---- Watchdog ----
-  initial begin
-    #(WATCHDOG_TIME);
-    $fatal(1, "tb_epm_sync: watchdog expired");
-  end
+  initial watchdog("tb_epm_sync", WATCHDOG_TIME);
 
   logic [CONFIGS-1:0] done;
 
@@ -73,7 +49,7 @@ module tb_epm_sync;
     );
 
     initial begin : run
-      tb_rng             rng;
+      epm_rng             rng;
       logic  [WIDTH-1:0] history[$];
       int                resets;
 
@@ -128,7 +104,7 @@ module tb_epm_sync;
     );
 
     initial begin : run
-      tb_rng rng;
+      epm_rng rng;
       logic  history[$];
       int    pulses;
       int    hold;
@@ -168,8 +144,7 @@ module tb_epm_sync;
   initial begin
     done = '0;
     wait (done == '1);
-    $display("TEST PASSED");
-    $finish;
+    finish_test();
   end
 
 endmodule

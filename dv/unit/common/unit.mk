@@ -4,24 +4,24 @@
 
 UNIT_TESTS += common_fifo
 common_fifo_TOP  := tb_epm_fifo
-common_fifo_SRCS := rtl/pkg/epm_pkg.sv rtl/common/epm_fifo.sv dv/unit/common/tb_epm_fifo.sv
+common_fifo_SRCS := rtl/pkg/epm_pkg.sv rtl/common/epm_fifo.sv $(TB_UTIL) dv/unit/common/tb_epm_fifo.sv
 
 UNIT_TESTS += common_cdc_fifo
 common_cdc_fifo_TOP  := tb_epm_cdc_fifo
 common_cdc_fifo_SRCS := rtl/pkg/epm_pkg.sv rtl/common/epm_sync.sv rtl/common/epm_cdc_fifo.sv \
-                        dv/unit/common/tb_epm_cdc_fifo.sv
+                        $(TB_UTIL) dv/unit/common/tb_epm_cdc_fifo.sv
 
 UNIT_TESTS += common_ram_1r1w
 common_ram_1r1w_TOP  := tb_epm_ram_1r1w
 common_ram_1r1w_SRCS := rtl/pkg/epm_pkg.sv rtl/common/epm_ram_1r1w.sv \
-                        dv/unit/common/tb_epm_ram_1r1w.sv
+                        $(TB_UTIL) dv/unit/common/tb_epm_ram_1r1w.sv
 
 UNIT_TESTS += common_arbiters
 common_arbiters_TOP  := tb_epm_arbiters
 common_arbiters_SRCS := rtl/pkg/epm_pkg.sv rtl/common/epm_pick_first.sv rtl/common/epm_rr_arb.sv \
-                        rtl/common/epm_age_matrix.sv dv/unit/common/tb_epm_arbiters.sv
+                        rtl/common/epm_age_matrix.sv $(TB_UTIL) dv/unit/common/tb_epm_arbiters.sv
 
 UNIT_TESTS += common_sync
 common_sync_TOP  := tb_epm_sync
 common_sync_SRCS := rtl/pkg/epm_pkg.sv rtl/common/epm_sync.sv rtl/common/epm_reset_sync.sv \
-                    dv/unit/common/tb_epm_sync.sv
+                    $(TB_UTIL) dv/unit/common/tb_epm_sync.sv
