@@ -96,17 +96,84 @@ Each was checked against the design as built.
           500 cycles                                               latency-class write
    =====  ===========================================  ==========  ===========================================  ==========================================
 
-3 Changes Since the Reviews
+3 Review of the Two Changes
 ===========================
 
-The clear engine holds four clearing extents at once instead of one, each with its
-own map, so that several hosts can receive memory after a core reset without
-waiting for one whole clear each. This change has not had a review of its own.
+Two changes were made to the architecture after the reviews above. The clear
+engine holds four clearing extents at once instead of one, each with its own
+region map, so that several hosts can receive memory after a core reset without
+waiting for one whole clear each. The pick history of the scheduler is four
+cycles deep instead of two, because the bank and timing tracker registers the
+scheduler's commands before it updates its counters and drives its ready vector
+from registered state only, so the ready vector lags the picks by four cycles.
 
-The pick history of the scheduler is four cycles deep instead of two. The bank
-and timing tracker registers the scheduler's commands before updating its
-counters and drives its ready vector from registered state only, so that it
-meets the core clock, and the ready vector therefore lags the picks by four
-cycles. Every same-bank constraint exceeds 16 DRAM clocks, so the deeper history
-costs no bandwidth. This change has not had a review of its own either, and the
-DDR5 model's checks in ``sched`` and in every top-level test cover it.
+Both changes were reviewed against the requirements, the microarchitecture and
+the interface specification, without the RTL, by working the cases below
+through the documented rules. Each finding gives the failing case, its
+severity, the fix or the reason for none, and the test that covers it. The
+tests are top-level tests of the direct build.
+
+.. table:: Findings on the two changes
+
+   =====  ===========================================  ==========  ===========================================  ==========================================
+   ID     Failing case                                 Severity    Fix                                          Covered by
+   =====  ===========================================  ==========  ===========================================  ==========================================
+   R3-1   Host 0 writes to region 4,000 of its         Hang        Open. A Release or Reassign of a Clearing    No test yet
+          Clearing extent E, and the write is held                 extent must send every held write to that
+          while the demanded region is cleared.                    extent back to admission stage B, whose
+          Firmware releases E before the region's                  recheck answers ACCESS. The specification
+          1,024 zero writes are admitted. The clear                must state the outcome of a held write
+          stops, so the region is never cleared, the               when its extent leaves Clearing
+          held write is never rechecked, and every
+          later request of host 0 in that class waits
+          behind it. After a Reassign the held write
+          waits for the new owner's clear instead,
+          up to 7 ms
+   R3-2   Four extents are Clearing and firmware       Minor       Open. The specification must say whether     No test yet
+          reassigns one of them to another host. The               a Reassign of a Clearing extent keeps its
+          specification refuses an Add or Reassign                 slot. The test expects OK, because the
+          that needs a fifth slot, and the protocol                extent already holds a slot and needs no
+          models reserve the slot when a Reassign is               fifth one
+          accepted, so whether the command ends OK or
+          BUSY is not defined
+   R3-3   The extent model still has one clear         Unchecked   None in the design. The extent model needs   No model run covers it
+          engine (its invariant allows one Clearing                two slots and the Release of a Clearing
+          extent) and accepts Release and Reassign                 extent before it covers the change
+          only for an Active extent, so neither the
+          four slots nor the stopped clear of a
+          Release is model checked
+   R3-4   A row-hit read stream to one bank. The       Bandwidth   Open. Only row picks should mask a bank,     No test yet
+          change assumes every same-bank constraint                and column picks should only move the
+          exceeds 16 DRAM clocks, but RD to RD of one              earliest column slot of their rank and bank
+          bank is bounded by tCCD_L (12 clocks) and RD             group. The claim is removed from this
+          to WR by tRTW (14). If a column pick masks               document
+          its bank for the four history cycles, the
+          stream issues one RD per 16 clocks instead
+          of 12. The 64 lines of a row sit in one
+          bank, so a sequential stream loses a
+          quarter of its rate
+   R3-5   tRRD_S 8 and tFAW 40 (both programmable).    Protocol    Open. The ready vector must carry the time   No test yet
+          ACTs to five banks of one rank are picked                of each of the last four ACTs of a rank, and
+          in cycles 0, 2, 4, 6 and 8. At the fifth                 the history must insert its own ACTs among
+          pick the registered state holds only the                 them, or the history must cover a whole
+          first two or three ACTs and the history the              tFAW window
+          rest. The fifth ACT must wait for clock 40,
+          the first ACT plus tFAW, but a single
+          earliest slot per rank moved by the history
+          gives clock 32, the fourth ACT plus tRRD_S
+   =====  ===========================================  ==========  ===========================================  ==========================================
+
+A constraint of exactly 16 DRAM clocks between a pick and the pick four cycles
+later could be missed if the pick at the history's edge were in neither the
+history nor the registered state. The documents do not say which of the two
+holds it, so no fault could be shown. The case is left to a directed test that
+programs tCCD_L, tRRD_L, tCCD_L_WR and tRTP to 15, 16 and 17 clocks under the
+DDR5 model's checks.
+
+Two further cases were worked and found sound. A demand clear for a fifth extent
+cannot occur, because a write is held only for a region of a Clearing extent,
+and every Clearing extent holds a slot. A core reset with four slots busy aborts
+every zero write and leaves every extent Free, so no slot survives the reset.
+A timing register may only be written while ``CTRL.ENABLE`` is 0, and the
+specification does not say whether a firmware-queue command issued before the
+write is timed with the old or the new value, which is left to firmware.
