@@ -658,8 +658,8 @@ Timing registers must be written while ``CTRL.ENABLE`` is 0.
    \                        RSV_WRITE    12:8    2         RW, write entries kept likewise
    0x0304   CLEAR_RATE      MIN_RATE     15:0    16        RW, background zero writes per 1,024 cycles
                                                            guaranteed under load (section 12.2)
-   0x0308   SCRUB_RATE      MIN_RATE     15:0    0         RW, patrol scrub reads per 1,024 cycles
-                                                           guaranteed under load (section 5.6)
+   0x0308   SCRUB_RATE      MIN_RATE     15:0    0         RW, scrub grants per 1,024 cycles below
+                                                           which scrub outranks bandwidth (section 5.6)
    0x0400   EXT_CMD         EXTENT       8:0     0         WO, writing starts a command
    \                        HOST         19:16   0         WO
    \                        OP           26:24   0         WO, 1 Add, 2 Release, 3 Reassign
