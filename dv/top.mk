@@ -32,7 +32,7 @@ TOP_BUILDS += direct
 direct_TB    := tb_direct
 direct_FLAGS := --timescale 1ps/1fs
 direct_SRCS  := $(shell cat rtl/epm_direct.f) $(DV_ENV) $(DV_TESTS) \
-                dv/tb/epm_tb_dram.sv dv/tb/tb_direct.sv
+                dv/tb/epm_tb_dram.sv dv/tb/epm_tb_probe.sv dv/tb/tb_direct.sv
 
 TOP_TESTS += direct_smoke
 direct_smoke_BUILD := direct

@@ -122,6 +122,8 @@ module tb_direct;
       .i_phy_rddata_valid(phy_rddata_valid)
   );
 
+  epm_tb_probe u_probe (.i_clk(core_clk));
+
   assign phy_mon.cmd          = phy_cmd;
   assign phy_mon.rddata_valid = phy_rddata_valid;
 

@@ -174,6 +174,7 @@ module epm_addr_decode
         req_r.extent      <= s1_extent_r;
         req_r.region      <= region;
         req_r.uncleared   <= uncleared;
+        req_r.same_line   <= 1'b0;
 
         err_r.lane        <= epm_lane_t'(LANE);
         err_r.opcode      <= s1_opcode_r;

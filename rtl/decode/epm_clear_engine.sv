@@ -304,6 +304,7 @@ module epm_clear_engine
       out_req_r.extent    <= slot_extent_r[cursor.slot];
       out_req_r.region    <= cursor.region;
       out_req_r.uncleared <= 1'b0;
+      out_req_r.same_line <= 1'b0;
     end
   end
 

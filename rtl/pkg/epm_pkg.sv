@@ -149,6 +149,8 @@ package epm_pkg;
   } epm_extcmd_t;
 
   // ---- Decoded request ----
+  // same_line marks a host read of the line of the last write of its host and
+  // class, set as the read enters the ingress pool.
   typedef enum logic [1:0] {
     SRC_HOST  = 2'd0,
     SRC_CLEAR = 2'd1,
@@ -172,6 +174,7 @@ package epm_pkg;
     epm_extent_id_t      extent;
     logic [REGION_W-1:0] region;
     logic                uncleared;
+    logic                same_line;
   } epm_dec_req_t;
 
   typedef logic [REGIONS-1:0] epm_clear_map_t;

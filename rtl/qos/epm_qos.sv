@@ -86,11 +86,16 @@ module epm_qos
   localparam int LEVEL_SCRUB = 6;
 
   // ---- Background minimum rates ----
-  // An accumulator gains the programmed rate every cycle while requests wait and
-  // pays 1,024 per grant. The source is behind while it holds a whole grant.
+  // An accumulator gains the programmed rate every cycle a request is ready
+  // and pays 1,024 per grant. The source is behind while it holds a whole grant.
   localparam int RATE_ACC_W = 18;
   localparam logic [RATE_ACC_W-1:0] RATE_GRANT = RATE_ACC_W'(1024);
   localparam logic [RATE_ACC_W-1:0] RATE_CAP = RATE_ACC_W'(2048);
+
+  // ---- Background clear on idle capacity ----
+  // Writes a subchannel may hold before an idle-capacity zero write waits, kept
+  // well under the drain watermark so the clear never starts a drain itself.
+  localparam int CLEAR_IDLE_WRITES = 8;
 
   // ---- Data sources at stage B ----
   localparam logic [1:0] DATA_ZERO = 2'd0;
@@ -100,6 +105,7 @@ module epm_qos
   // ---- Arrivals ----
   logic         [NLANES-1:0] lane_flush;
   epm_dec_req_t [NLANES-1:0] arrive_req;
+  epm_dec_req_t [NLANES-1:0] pool_req;
   logic         [NLANES-1:0] bypass;
 
   for (genvar lane = 0; lane < NLANES; lane++) begin : g_arrive
@@ -144,7 +150,7 @@ module epm_qos
         .i_rst_n        (i_rst_n),
         .i_flush        (pool_flush[pool]),
         .i_req_valid    (i_req_valid[pool*POOL_LANES+:POOL_LANES]),
-        .i_req          (arrive_req[pool*POOL_LANES+:POOL_LANES]),
+        .i_req          (pool_req[pool*POOL_LANES+:POOL_LANES]),
         .i_req_data     (i_req_data[pool*POOL_LANES+:POOL_LANES]),
         .i_bypass       (bypass[pool*POOL_LANES+:POOL_LANES]),
         .o_head_valid   (head_valid[pool*POOL_QUEUES+:POOL_QUEUES]),
@@ -168,15 +174,54 @@ module epm_qos
   // Queue q belongs to host q/2, class q%2. A direct pool is one host on one
   // lane, and the switched pool's slot index carries the lane in its top bit.
   logic      [QUEUES-1:0][POOL_W-1:0] queue_pool;
-  epm_lane_t [QUEUES-1:0]             head_lane;
 
   for (genvar q = 0; q < QUEUES; q++) begin : g_queue_map
     if (SWITCHED) begin : g_switched
       assign queue_pool[q] = '0;
-      assign head_lane[q]  = epm_lane_t'(head_slot[q][SLOT_W-1]);
     end else begin : g_direct
       assign queue_pool[q] = POOL_W'(q >> 1);
-      assign head_lane[q]  = epm_lane_t'(q >> 1);
+    end
+  end
+
+  // ---- Last write of each queue ----
+  // A read entering the pool is marked when it goes to the line of the last
+  // write of its queue. Writes never pass a parked write, so a read that
+  // reaches its queue head while the park is full finds exactly that write
+  // ahead of it.
+  localparam int LINE_KEY_W = SC_W + LINE_ID_W;
+
+  logic [QUEUES-1:0]                 last_valid_r;
+  logic [QUEUES-1:0][LINE_KEY_W-1:0] last_line_r;
+  logic [QUEUES-1:0]                 last_valid_nxt;
+  logic [QUEUES-1:0][LINE_KEY_W-1:0] last_line_nxt;
+
+  always_comb begin
+    last_valid_nxt = last_valid_r;
+    last_line_nxt  = last_line_r;
+    for (int lane = 0; lane < NLANES; lane++) begin
+      logic [   QUEUE_W-1:0] queue;
+      logic [LINE_KEY_W-1:0] line;
+
+      queue = QUEUE_W'(2 * int'(arrive_req[lane].host) + int'(arrive_req[lane].cls));
+      line  = {arrive_req[lane].sc, arrive_req[lane].dram};
+
+      pool_req[lane]           = arrive_req[lane];
+      pool_req[lane].same_line = !arrive_req[lane].is_write && last_valid_nxt[queue] &&
+          (last_line_nxt[queue] == line);
+      if (i_req_valid[lane] && arrive_req[lane].is_write) begin
+        last_valid_nxt[queue] = 1'b1;
+        last_line_nxt[queue]  = line;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_valid_r <= '0;
+      last_line_r  <= '0;
+    end else begin
+      last_valid_r <= last_valid_nxt;
+      last_line_r  <= last_line_nxt;
     end
   end
 
@@ -263,16 +308,19 @@ module epm_qos
 
   for (genvar source = 0; source < 2; source++) begin : g_rate
     logic [RATE_ACC_W:0] gained;
+    logic [RATE_ACC_W:0] paid;
 
-    assign gained = {1'b0, rate_acc_r[source]} + (RATE_ACC_W + 1)'(min_rate[source]);
+    assign gained = {1'b0, rate_acc_r[source]} +
+        (background_waiting[source] ? (RATE_ACC_W + 1)'(min_rate[source]) : '0);
+    assign paid = gained - (RATE_ACC_W + 1)'(RATE_GRANT);
     assign behind[source] = (rate_acc_r[source] >= RATE_GRANT);
 
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n || !background_waiting[source]) begin
+      if (!i_rst_n) begin
         rate_acc_r[source] <= '0;
       end else if (grant_background[source]) begin
-        rate_acc_r[source] <= (rate_acc_r[source] >= RATE_GRANT) ? rate_acc_r[source] - RATE_GRANT :
-            '0;
+        rate_acc_r[source] <= paid[RATE_ACC_W] ? '0 :
+            (paid >= (RATE_ACC_W + 1)'(RATE_CAP)) ? RATE_CAP : paid[RATE_ACC_W-1:0];
       end else begin
         rate_acc_r[source] <= (gained >= (RATE_ACC_W + 1)'(RATE_CAP)) ? RATE_CAP :
             gained[RATE_ACC_W-1:0];
@@ -319,6 +367,7 @@ module epm_qos
   logic            [SUBCHANNELS-1:0]                   read_ok_bw;
   logic            [SUBCHANNELS-1:0]                   write_ok_lat;
   logic            [SUBCHANNELS-1:0]                   write_ok_bw;
+  logic            [SUBCHANNELS-1:0]                   clear_idle_ok;
 
   always_comb begin
     for (int sc = 0; sc < SUBCHANNELS; sc++) begin
@@ -349,6 +398,11 @@ module epm_qos
       write_ok_lat[sc] = ({1'b0, i_free_write[sc]} > write_busy);
       write_ok_bw[sc]  = ({1'b0, i_free_write[sc]} >
                           write_busy + (FREE_W + 1)'(i_qos_global.rsv_write));
+
+      // No read anywhere on the subchannel and few writes
+      clear_idle_ok[sc] = (read_busy == '0) && (int'(i_free_read[sc]) == PART_ENTRIES) &&
+          ({1'b0, i_free_write[sc]} > write_busy + (FREE_W + 1)'(PART_ENTRIES - CLEAR_IDLE_WRITES)) &&
+          write_ok_bw[sc];
     end
   end
 
@@ -399,8 +453,14 @@ module epm_qos
     end
   end
 
-  // ---- Held writes ----
-  logic           [QUEUES-1:0]                               hold_waiting;
+  // ---- Parked writes ----
+  logic           [QUEUES-1:0]                               park_take;
+  logic           [QUEUES-1:0]                               park_valid;
+  logic           [QUEUES-1:0]                               park_ready;
+  logic           [QUEUES-1:0][                  SLOT_W-1:0] park_slot;
+  logic           [QUEUES-1:0][                    SC_W-1:0] park_sc;
+  logic           [QUEUES-1:0]                               park_grant;
+  logic           [QUEUES-1:0]                               head_same_line;
   epm_extent_id_t [NPOOLS-1:0][POOL_SLOTS-1:0]               slot_extent;
   logic           [NPOOLS-1:0][POOL_SLOTS-1:0][REGION_W-1:0] slot_region;
 
@@ -409,6 +469,10 @@ module epm_qos
       assign slot_extent[pool][slot] = pool_header[pool][slot].extent;
       assign slot_region[pool][slot] = pool_header[pool][slot].region;
     end
+  end
+
+  for (genvar q = 0; q < QUEUES; q++) begin : g_head_line
+    assign head_same_line[q] = pool_header[queue_pool[q]][head_slot[q]].same_line;
   end
 
   epm_qos_hold #(
@@ -421,8 +485,8 @@ module epm_qos
       .i_head_valid  (head_valid),
       .i_head_hold   (head_hold),
       .i_head_slot   (head_slot),
+      .i_head_sc     (head_sc),
       .i_queue_pool  (queue_pool),
-      .i_pop         (pop),
       .i_pool_flush  (pool_flush),
       .i_slot_extent (slot_extent),
       .i_slot_region (slot_region),
@@ -430,8 +494,38 @@ module epm_qos
       .i_clear_extent(i_clear_extent),
       .i_clear_done  (i_clear_done),
       .o_demand      (o_demand),
-      .o_waiting     (hold_waiting)
+      .o_park_take   (park_take),
+      .o_park_valid  (park_valid),
+      .o_park_ready  (park_ready),
+      .o_park_slot   (park_slot),
+      .o_park_sc     (park_sc),
+      .i_park_grant  (park_grant)
   );
+
+  // ---- Presented requests ----
+  // A released park goes ahead of its queue head. While the park is full, the
+  // head may go only when it is a read of another line.
+  logic [QUEUES-1:0]             pres_valid;
+  logic [QUEUES-1:0][SLOT_W-1:0] pres_slot;
+  logic [QUEUES-1:0][  SC_W-1:0] pres_sc;
+  logic [QUEUES-1:0]             pres_write;
+
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      if (park_ready[q]) begin
+        pres_valid[q] = 1'b1;
+        pres_slot[q]  = park_slot[q];
+        pres_sc[q]    = park_sc[q];
+        pres_write[q] = 1'b1;
+      end else begin
+        pres_valid[q] = head_valid[q] && !head_hold[q] &&
+            !(park_valid[q] && (head_write[q] || head_same_line[q]));
+        pres_slot[q] = head_slot[q];
+        pres_sc[q] = head_sc[q];
+        pres_write[q] = head_write[q];
+      end
+    end
+  end
 
   // ---- Requester summaries ----
   logic [REQUESTERS-1:0]              req_valid;
@@ -454,18 +548,17 @@ module epm_qos
 
       host         = q >> 1;
       lat          = q[0];
-      sibling_read = head_valid[q^1] && !head_write[q^1];
+      sibling_read = pres_valid[q^1] && !pres_write[q^1];
 
-      if (head_write[q]) begin
-        resources = lat ? write_ok_lat[head_sc[q]] : write_ok_bw[head_sc[q]];
+      if (pres_write[q]) begin
+        resources = lat ? write_ok_lat[pres_sc[q]] : write_ok_bw[pres_sc[q]];
         limit_ok  = 1'b1;
       end else begin
-        resources = lat ? read_ok_lat[head_sc[q]] : read_ok_bw[head_sc[q]];
+        resources = lat ? read_ok_lat[pres_sc[q]] : read_ok_bw[pres_sc[q]];
         limit_ok  = (lat || !sibling_read) ? below_one_r[host] : below_two_r[host];
       end
 
-      req_valid[q] = head_valid[q] && !hold_waiting[q] && resources && limit_ok &&
-          !pool_flush[queue_pool[q]];
+      req_valid[q] = pres_valid[q] && resources && limit_ok && !pool_flush[queue_pool[q]];
       if (lat) begin
         req_level[q] = LEVEL_W'(LEVEL_LAT);
       end else if (in_profile[host]) begin
@@ -476,20 +569,22 @@ module epm_qos
           req_valid[q] = 1'b0;
         end
       end
-      req_sc[q]         = head_sc[q];
-      req_pool_write[q] = head_write[q];
-      req_lane[q]       = head_lane[q];
+      req_sc[q]         = pres_sc[q];
+      req_pool_write[q] = pres_write[q];
+      req_lane[q]       = SWITCHED ? epm_lane_t'(pres_slot[q][SLOT_W-1]) : epm_lane_t'(q >> 1);
     end
 
-    req_valid[CLEAR_REQ]      = !clear_empty && write_ok_bw[clear_req.sc];
     req_sc[CLEAR_REQ]         = clear_req.sc;
     req_pool_write[CLEAR_REQ] = 1'b0;
     req_lane[CLEAR_REQ]       = '0;
     if (clear_demands_r != '0) begin
+      req_valid[CLEAR_REQ] = !clear_empty && write_ok_bw[clear_req.sc];
       req_level[CLEAR_REQ] = LEVEL_W'(LEVEL_DEMAND);
     end else if (behind[0]) begin
+      req_valid[CLEAR_REQ] = !clear_empty && write_ok_bw[clear_req.sc];
       req_level[CLEAR_REQ] = LEVEL_W'(LEVEL_RAISED);
     end else begin
+      req_valid[CLEAR_REQ] = !clear_empty && clear_idle_ok[clear_req.sc];
       req_level[CLEAR_REQ] = LEVEL_W'(LEVEL_CLEAR);
     end
 
@@ -536,9 +631,9 @@ module epm_qos
       for (int q = 0; q < QUEUES; q++) begin
         if (grant[k][q]) begin
           grant_queue[k] = QUEUE_W'(q);
-          grant_slot[k]  = head_slot[q];
-          grant_sc[k]    = head_sc[q];
-          grant_write[k] = head_write[q];
+          grant_slot[k]  = pres_slot[q];
+          grant_sc[k]    = pres_sc[q];
+          grant_write[k] = pres_write[q];
         end
       end
       if (grant[k][CLEAR_REQ]) begin
@@ -553,7 +648,9 @@ module epm_qos
     end
   end
 
-  assign pop                 = grant[0][QUEUES-1:0] | grant[1][QUEUES-1:0];
+  assign park_grant          = (grant[0][QUEUES-1:0] | grant[1][QUEUES-1:0]) & park_ready;
+  assign pop                 = ((grant[0][QUEUES-1:0] | grant[1][QUEUES-1:0]) & ~park_ready) |
+      park_take;
   assign clear_pop           = grant[0][CLEAR_REQ] || grant[1][CLEAR_REQ];
   assign grant_background[0] = clear_pop;
   assign grant_background[1] = grant[0][SCRUB_REQ] || grant[1][SCRUB_REQ];
@@ -656,7 +753,8 @@ module epm_qos
   epm_dec_req_t                    bypass_req;
   logic         [HOST_INDEX_W-1:0] bypass_host;
 
-  assign unit_empty = (&pool_empty) && clear_empty && scrub_empty && (fetch_valid_r == '0);
+  assign unit_empty = (&pool_empty) && (park_valid == '0) && clear_empty && scrub_empty &&
+      (fetch_valid_r == '0);
 
   always_comb begin
     for (int lane = 0; lane < NLANES; lane++) begin
@@ -712,7 +810,7 @@ module epm_qos
     consume     = '0;
     for (int k = 0; k < 2; k++) begin
       for (int q = 0; q < QUEUES; q++) begin
-        if (grant[k][q] && !head_write[q]) begin
+        if (grant[k][q] && !pres_write[q]) begin
           read_grants[q>>1] = read_grants[q>>1] + 2'd1;
         end
         if (grant[k][q] && !q[0] && in_profile[q>>1]) begin
@@ -812,6 +910,7 @@ module epm_qos
       .i_credits    (host_credits),
       .i_cap_mode   (host_cap_mode),
       .i_queue_count(queue_count),
+      .i_parked     (park_valid),
       .i_in_profile (in_profile),
       .i_free_read  (i_free_read),
       .i_free_write (i_free_write),

@@ -13,6 +13,7 @@ module epm_qos_hint
     input  logic [     NHOSTS-1:0][        6:0] i_credits,
     input  logic [     NHOSTS-1:0]              i_cap_mode,
     input  logic [   2*NHOSTS-1:0][COUNT_W-1:0] i_queue_count,
+    input  logic [   2*NHOSTS-1:0]              i_parked,
     input  logic [     NHOSTS-1:0]              i_in_profile,
     input  logic [SUBCHANNELS-1:0][  ENTRY_W:0] i_free_read,
     input  logic [SUBCHANNELS-1:0][  ENTRY_W:0] i_free_write,
@@ -28,58 +29,80 @@ module epm_qos_hint
   localparam int FREE_MODERATE = 64;
   localparam int FREE_HEAVY = 16;
 
-  // ---- Shared tracker occupancy ----
-  logic [8:0] tracker_free_r;
+  // ---- Input stage ----
+  // Every input is registered here, so the hint of cycle n follows the state
+  // of cycle n - 2 for all of them alike.
+  logic [           8:0]             tracker_free_r;
+  logic [    NHOSTS-1:0][COUNT_W:0] pooled_r;
+  logic [    NHOSTS-1:0][      6:0] credits_r;
+  logic [    NHOSTS-1:0]            bw_out_r;
+  logic [    NHOSTS-1:0]            cap_mode_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tracker_free_r <= '0;
+      pooled_r       <= '0;
+      credits_r      <= '0;
+      bw_out_r       <= '0;
+      cap_mode_r     <= '0;
     end else begin
       tracker_free_r <= 9'(i_free_read[0]) + 9'(i_free_read[1]) + 9'(i_free_read[2]) +
           9'(i_free_read[3]) + 9'(i_free_write[0]) + 9'(i_free_write[1]) +
           9'(i_free_write[2]) + 9'(i_free_write[3]);
+      for (int host = 0; host < NHOSTS; host++) begin
+        pooled_r[host] <= (COUNT_W + 1)'(i_queue_count[2*host]) +
+            (COUNT_W + 1)'(i_queue_count[2*host+1]) + (COUNT_W + 1)'(i_parked[2*host]) +
+            (COUNT_W + 1)'(i_parked[2*host+1]);
+        credits_r[host] <= i_credits[host];
+        bw_out_r[host] <= ((i_queue_count[2*host] != '0) || i_parked[2*host]) &&
+            !i_in_profile[host];
+        cap_mode_r[host] <= i_cap_mode[host];
+      end
+    end
+  end
+
+  // ---- Tracker level ----
+  logic [HINT_W-1:0] tracker_hint;
+
+  always_comb begin
+    tracker_hint = HINT_LIGHT;
+    if (int'(tracker_free_r) < FREE_HEAVY) begin
+      tracker_hint = HINT_HEAVY;
+    end else if (int'(tracker_free_r) < FREE_MODERATE) begin
+      tracker_hint = HINT_MODERATE;
     end
   end
 
   // ---- Per host ----
-  // The hint is the worst of the three levels and lags them by a cycle
   logic [MAX_HOSTS-1:0][HINT_W-1:0] hint_r;
 
   for (genvar host = 0; host < MAX_HOSTS; host++) begin : g_host
     if (host < NHOSTS) begin : g_used
-      logic [      10:0] queued_quarters;
+      logic [      10:0] quarters;
       logic [      10:0] credits;
       logic [HINT_W-1:0] queue_hint;
       logic [HINT_W-1:0] token_hint;
-      logic [HINT_W-1:0] tracker_hint;
       logic [HINT_W-1:0] hint;
 
-      assign queued_quarters = (11'(i_queue_count[2*host]) + 11'(i_queue_count[2*host+1])) << 2;
-      assign credits = 11'(i_credits[host]);
+      assign quarters = 11'(pooled_r[host]) << 2;
+      assign credits  = 11'(credits_r[host]);
 
       always_comb begin
         queue_hint = HINT_LIGHT;
-        if (queued_quarters != '0) begin
-          if (queued_quarters >= credits * 11'(QUEUE_SEVERE)) begin
+        if (pooled_r[host] != '0) begin
+          if (quarters >= credits * 11'(QUEUE_SEVERE)) begin
             queue_hint = HINT_SEVERE;
-          end else if (queued_quarters >= credits * 11'(QUEUE_HEAVY)) begin
+          end else if (quarters >= credits * 11'(QUEUE_HEAVY)) begin
             queue_hint = HINT_HEAVY;
-          end else if (queued_quarters >= credits * 11'(QUEUE_MODERATE)) begin
+          end else if (quarters >= credits * 11'(QUEUE_MODERATE)) begin
             queue_hint = HINT_MODERATE;
           end
         end
 
         // Bandwidth requests waiting out of profile
         token_hint = HINT_LIGHT;
-        if ((i_queue_count[2*host] != '0) && !i_in_profile[host]) begin
-          token_hint = i_cap_mode[host] ? HINT_HEAVY : HINT_MODERATE;
-        end
-
-        tracker_hint = HINT_LIGHT;
-        if (int'(tracker_free_r) < FREE_HEAVY) begin
-          tracker_hint = HINT_HEAVY;
-        end else if (int'(tracker_free_r) < FREE_MODERATE) begin
-          tracker_hint = HINT_MODERATE;
+        if (bw_out_r[host]) begin
+          token_hint = cap_mode_r[host] ? HINT_HEAVY : HINT_MODERATE;
         end
 
         hint = queue_hint;

@@ -1,5 +1,5 @@
 // ============================================================================
-// epm_qos_hold.sv  Held uncleared writes and demand clears
+// epm_qos_hold.sv  Parked uncleared writes and demand clears
 // ============================================================================
 
 module epm_qos_hold
@@ -19,8 +19,8 @@ module epm_qos_hold
     input logic [QUEUES-1:0]             i_head_valid,
     input logic [QUEUES-1:0]             i_head_hold,
     input logic [QUEUES-1:0][SLOT_W-1:0] i_head_slot,
+    input logic [QUEUES-1:0][  SC_W-1:0] i_head_sc,
     input logic [QUEUES-1:0][POOL_W-1:0] i_queue_pool,
-    input logic [QUEUES-1:0]             i_pop,
     input logic [NPOOLS-1:0]             i_pool_flush,
 
     // Extent and region of every pool slot
@@ -33,22 +33,36 @@ module epm_qos_hold
     input  epm_region_evt_t                   i_clear_done,
     output epm_region_evt_t                   o_demand,
 
-    // Queues whose head must wait
-    output logic [QUEUES-1:0] o_waiting
+    // Parks, one per queue
+    output logic [QUEUES-1:0]             o_park_take,
+    output logic [QUEUES-1:0]             o_park_valid,
+    output logic [QUEUES-1:0]             o_park_ready,
+    output logic [QUEUES-1:0][SLOT_W-1:0] o_park_slot,
+    output logic [QUEUES-1:0][  SC_W-1:0] o_park_sc,
+    input  logic [QUEUES-1:0]             i_park_grant
 );
 
-  // ---- Waiting heads ----
-  // A queue whose head is an uncleared host write waits until its region is
-  // reported cleared or its extent leaves the clear slots. The head keeps its
-  // pool slot meanwhile, and the queue behind it waits too.
-  logic [QUEUES-1:0] released_r;
+  // ---- Parks ----
+  // An uncleared host write leaves its queue head for the park of its queue and
+  // keeps its pool slot, so that reads behind it go on. It waits there until its
+  // region is reported cleared or its extent leaves the clear slots. A second
+  // uncleared write stays at the queue head until the park is free.
+  logic [QUEUES-1:0]             park_valid_r;
+  logic [QUEUES-1:0]             park_ready_r;
+  logic [QUEUES-1:0][SLOT_W-1:0] park_slot_r;
+  logic [QUEUES-1:0][  SC_W-1:0] park_sc_r;
+  logic [QUEUES-1:0]             queue_flush;
+  logic [QUEUES-1:0]             park_release;
 
-  for (genvar q = 0; q < QUEUES; q++) begin : g_waiting
-    assign o_waiting[q] = i_head_valid[q] && i_head_hold[q] && !released_r[q];
+  for (genvar q = 0; q < QUEUES; q++) begin : g_take
+    assign queue_flush[q] = i_pool_flush[i_queue_pool[q]];
+    assign o_park_take[q] = i_head_valid[q] && i_head_hold[q] && !park_valid_r[q] &&
+        !queue_flush[q];
   end
 
   // ---- Demand pick ----
-  // One demand at a time, round robin over the waiting queues
+  // One demand at a time, round robin over the parks still waiting
+  logic [ QUEUES-1:0] waiting;
   logic [ QUEUES-1:0] unused_pick;
   logic [QUEUE_W-1:0] pick_index;
   logic               pick_valid;
@@ -56,12 +70,14 @@ module epm_qos_hold
   logic [ SLOT_W-1:0] pick_slot;
   logic               capture;
 
+  assign waiting = park_valid_r & ~park_ready_r;
+
   epm_rr_arb #(
       .N(QUEUES)
   ) u_pick (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_req        (o_waiting),
+      .i_req        (waiting),
       .i_advance    (capture),
       .o_grant      (unused_pick),
       .o_grant_index(pick_index),
@@ -74,7 +90,7 @@ module epm_qos_hold
   logic           [REGION_W-1:0] demand_region_r;
 
   assign pick_pool = i_queue_pool[pick_index];
-  assign pick_slot = i_head_slot[pick_index];
+  assign pick_slot = park_slot_r[pick_index];
   assign capture   = !demand_valid_r && pick_valid && !i_pool_flush[pick_pool];
 
   // ---- Release ----
@@ -103,22 +119,38 @@ module epm_qos_hold
       demand_queue_r  <= pick_index;
       demand_extent_r <= i_slot_extent[pick_pool][pick_slot];
       demand_region_r <= i_slot_region[pick_pool][pick_slot];
-    end else if (release_hold || (demand_valid_r && i_pool_flush[i_queue_pool[demand_queue_r]])) begin
+    end else if (release_hold || (demand_valid_r && queue_flush[demand_queue_r])) begin
       demand_valid_r <= 1'b0;
     end
   end
 
-  // A released head is not held again, even though its uncleared flag is stale
-  always_ff @(posedge i_clk) begin
-    for (int q = 0; q < QUEUES; q++) begin
-      if (!i_rst_n || i_pop[q] || i_pool_flush[i_queue_pool[q]]) begin
-        released_r[q] <= 1'b0;
-      end else if (release_hold && (int'(demand_queue_r) == q)) begin
-        released_r[q] <= 1'b1;
+  for (genvar q = 0; q < QUEUES; q++) begin : g_park
+    assign park_release[q] = release_hold && (int'(demand_queue_r) == q);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        park_valid_r[q] <= 1'b0;
+        park_ready_r[q] <= 1'b0;
+        park_slot_r[q]  <= '0;
+        park_sc_r[q]    <= '0;
+      end else if (queue_flush[q] || i_park_grant[q]) begin
+        park_valid_r[q] <= 1'b0;
+        park_ready_r[q] <= 1'b0;
+      end else if (o_park_take[q]) begin
+        park_valid_r[q] <= 1'b1;
+        park_ready_r[q] <= 1'b0;
+        park_slot_r[q]  <= i_head_slot[q];
+        park_sc_r[q]    <= i_head_sc[q];
+      end else if (park_release[q]) begin
+        park_ready_r[q] <= 1'b1;
       end
     end
   end
 
+  assign o_park_valid    = park_valid_r;
+  assign o_park_ready    = park_ready_r;
+  assign o_park_slot     = park_slot_r;
+  assign o_park_sc       = park_sc_r;
   assign o_demand.valid  = demand_valid_r;
   assign o_demand.extent = demand_extent_r;
   assign o_demand.region = demand_region_r;
@@ -135,14 +167,19 @@ module epm_qos_hold
   ))
   else $error("epm_qos_hold: demand changed while raised");
 
-  a_waiting_not_popped :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_pop & o_waiting) == '0)
-  else $error("epm_qos_hold: a waiting head was granted");
+  a_grant_ready_park :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_park_grant & ~park_ready_r) == '0)
+  else $error("epm_qos_hold: a park was granted before its region was cleared");
 
-  a_demanded_waits :
+  a_demanded_parked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    demand_valid_r && !i_pool_flush[i_queue_pool[demand_queue_r]] |-> o_waiting[demand_queue_r])
-  else $error("epm_qos_hold: demand raised for a queue that does not wait");
+    demand_valid_r && !queue_flush[demand_queue_r] |->
+      park_valid_r[demand_queue_r] && !park_ready_r[demand_queue_r])
+  else $error("epm_qos_hold: demand raised for a park that does not wait");
+
+  a_ready_parked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (park_ready_r & ~park_valid_r) == '0)
+  else $error("epm_qos_hold: released park without a write");
 `endif
 
 endmodule

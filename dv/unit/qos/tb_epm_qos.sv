@@ -114,6 +114,8 @@ module tb_epm_qos #(
   int                              free_max;
   bit                              tracker_frozen;
   int                              uncleared_pct;
+  int                              same_line_pct;
+  int                              host_sc           [MAX_HOSTS];
   bit                              clear_source_on;
   bit                              clear_demand_flag;
   bit                              scrub_source_on;
@@ -126,6 +128,7 @@ module tb_epm_qos #(
   string                           phase = "reset";
 
   request_c                        queue_of          [MAX_HOSTS] [   2] [$];
+  request_c                        last_write        [MAX_HOSTS] [   2];
   request_c                        by_tag            [MAX_HOSTS] [TAGS];
   int                              tag_busy          [MAX_HOSTS] [TAGS];
   int                              credits           [MAX_HOSTS] [   2];
@@ -159,6 +162,10 @@ module tb_epm_qos #(
   epm_region_evt_t                 demand_seen;
 
   // Measurements
+  int reads_past_park;
+  int grants_by_sc[SC];
+  int park_cls;
+  int sc_mark[SC];
   int grants_total, grants_lat, grants_bw, bypass_grants, clear_grants, scrub_grants;
   int grants_of_host[MAX_HOSTS];
   int first_grant_delay[$];
@@ -254,6 +261,7 @@ module tb_epm_qos #(
       if (host_bw_only[host]) cls = CLASS_BW;
       is_write = ($urandom_range(99) < write_pct);
       do sc = $urandom_range(SC - 1); while (!sc_mask[sc]);
+      if (host_sc[host] >= 0) sc = host_sc[host];
       if (is_shot) begin
         host     = SWITCHED ? shot_host[lane] : lane;
         cls      = shot_cls[lane];
@@ -297,6 +305,12 @@ module tb_epm_qos #(
       r.fields.region    = 12'($urandom_range(7));
       r.held             = r.is_write && ($urandom_range(99) < uncleared_pct);
       r.fields.uncleared = r.held;
+      // A read of the line of the last write of its host and class
+      if (!r.is_write && last_write[host][cls] != null && $urandom_range(99) < same_line_pct) begin
+        r.fields.sc   = last_write[host][cls].fields.sc;
+        r.fields.dram = last_write[host][cls].fields.dram;
+      end
+      if (r.is_write) last_write[host][cls] = r;
 
       credits[host][cls]--;
       tag_busy[host][tag] = 1;
@@ -470,6 +484,7 @@ module tb_epm_qos #(
       sc  = int'(got.sc);
       lat = (got.source == SRC_HOST) && (got.cls == CLASS_LAT);
       grants_total++;
+      grants_by_sc[sc]++;
 
       // Resources reserved at stage A
       if (got.is_write) begin
@@ -502,11 +517,19 @@ module tb_epm_qos #(
         host = int'(got.host);
         if (host >= NHOSTS || !tag_busy[host][got.tag]) fail("grant for a request never sent");
         r = by_tag[host][got.tag];
-        if (queue_of[host][r.cls].size() == 0 || queue_of[host][r.cls][0] != r) begin
+        if (queue_of[host][r.cls].size() != 0 && queue_of[host][r.cls][0] == r) begin
+          void'(queue_of[host][r.cls].pop_front());
+        end else if (queue_of[host][r.cls].size() > 1 && queue_of[host][r.cls][1] == r &&
+                     !r.is_write && queue_of[host][r.cls][0].held &&
+                     {queue_of[host][r.cls][0].fields.sc, queue_of[host][r.cls][0].fields.dram} !=
+                     {r.fields.sc, r.fields.dram}) begin
+          // A read of another line passes a write parked for its region
+          queue_of[host][r.cls].delete(1);
+          reads_past_park++;
+        end else begin
           fail($sformatf(
                "host %0d class %0d request %0d granted out of arrival order", host, r.cls, r.id));
         end
-        void'(queue_of[host][r.cls].pop_front());
         if (got.is_write != r.is_write || got.sc != r.fields.sc || got.dram != r.fields.dram ||
             got.extent != r.fields.extent || got.region != r.fields.region || int'(got.lane) != r.lane ||
             int'(got.cls) != r.cls) begin
@@ -696,6 +719,7 @@ module tb_epm_qos #(
     void'($urandom(seed));
 
     default_settings();
+    foreach (host_sc[host]) host_sc[host] = -1;
     req_valid         = '0;
     req               = '0;
     req_data          = '0;
@@ -953,29 +977,45 @@ module tb_epm_qos #(
     clear_extent[0] = 9'(100);
     demand_responder = 1'b1;
     uncleared_pct = 30;
+    same_line_pct = 30;
     traffic(50, 50, 30);
     mark = grants_total;
     wait_cycles(6000);
     if (cleared.size() < 20) fail("held writes raised too few demands");
+    if (reads_past_park == 0) fail("no read passed a parked write");
+    $display("tb_epm_qos: %0d reads passed a parked write", reads_past_park);
     drain(5000);
 
-    // A held write is released when its extent leaves the clear slots
+    // A latency-class read of another line passes a parked write, a read of its
+    // line waits, and the park is released when its extent leaves the slots.
+    // Only the queue head is seen, so requests behind the waiting read wait too.
+    // The switched build has one latency credit per host, so it uses the
+    // bandwidth class here.
+    park_cls = SWITCHED ? CLASS_BW : CLASS_LAT;
+    same_line_pct = 0;
     demand_responder = 1'b0;
     uncleared_pct = 100;
     host_enable = '0;
     host_enable[0] = 1'b1;
-    shot(0, 0, CLASS_BW, 1'b1, 2);
+    shot(0, 0, park_cls, 1'b1, 2);
     wait_cycles(1);
     uncleared_pct = 0;
-    shot(0, 0, CLASS_BW, 1'b0, 3);
+    shot(0, 0, park_cls, 1'b0, 1);
+    wait_cycles(2);
+    same_line_pct = 100;
+    shot(0, 0, park_cls, 1'b0, 3);
+    wait_cycles(2);
+    same_line_pct = 0;
     wait_cycles(30);
     if (!demand.valid || demand.extent != 9'(100)) fail("held write raised no demand");
-    if (queue_of[0][CLASS_BW].size() != 2) fail("held write or the read behind it was admitted");
+    if (queue_of[0][park_cls].size() != 2)
+      fail($sformatf("parked write or the read of its line admitted, or the other read held back (%0d queued)",
+                     queue_of[0][park_cls].size()));
     clear_active[0] = 1'b0;
     slot_left_cycle = int'(cycle);
     wait_cycles(10);
-    if (queue_of[0][CLASS_BW].size() != 0)
-      fail("held write not released when its extent left the slots");
+    if (queue_of[0][CLASS_LAT].size() != 0)
+      fail("parked write not released when its extent left the slots");
     host_enable = '1;
     drain(5000);
 
@@ -1012,6 +1052,33 @@ module tb_epm_qos #(
     // Under saturating bandwidth traffic the clear keeps its minimum rate, and
     // demand clears go ahead of the bandwidth class.
     note_phase("clear rate");
+
+    // With reads held in every partition the clear only gets its minimum rate
+    qos_global.clear_min_rate = 16'd0;
+    free_min = 300;
+    free_max = 600;
+    host_bw_only = '1;
+    traffic(100, 0, 0);
+    wait_cycles(300);
+    clear_source_on = 1'b1;
+    mark = clear_grants;
+    wait_cycles(2000);
+    if (clear_grants != mark)
+      fail($sformatf("clear got %0d grants at rate 0 with reads on every subchannel",
+                     clear_grants - mark));
+    qos_global.clear_min_rate = 16'd100;
+    wait_cycles(100);
+    mark = clear_grants;
+    wait_cycles(4096);
+    if (clear_grants - mark < 400 * 9 / 10 || clear_grants - mark > 400 * 11 / 10 + 2) begin
+      fail($sformatf("clear got %0d grants in 4096 cycles at 100 per 1,024 under reads",
+                     clear_grants - mark));
+    end
+    $display("tb_epm_qos: clear %0d grants in 4096 cycles at 100 per 1,024 under reads",
+             clear_grants - mark);
+    clear_source_on = 1'b0;
+    drain(5000);
+
     qos_global.clear_min_rate = 16'd128;
     for (int host = 0; host < MAX_HOSTS; host++) qos_host[host].token_rate = 16'd4096;
     free_min = 1;
@@ -1037,6 +1104,37 @@ module tb_epm_qos #(
     clear_demand_flag = 1'b0;
     drain(5000);
     default_settings();
+    host_bw_only = '0;
+
+    // ---- Subchannel fairness ----
+    // Every host keeps to one subchannel and every subchannel is saturated at
+    // one level, so the rotation over subchannels must share the two grants.
+    note_phase("subchannel fairness");
+    for (int host = 0; host < MAX_HOSTS; host++) begin
+      qos_host[host].token_rate = 16'd4096;
+      host_sc[host] = host % SC;
+    end
+    free_min = 1;
+    free_max = 3;
+    retire_min = 2;
+    retire_max = 10;
+    host_bw_only = '1;
+    traffic(100, 0, 0);
+    wait_cycles(200);
+    mark = grants_total;
+    foreach (grants_by_sc[sc]) sc_mark[sc] = grants_by_sc[sc];
+    wait_cycles(4000);
+    $display("tb_epm_qos: grants per subchannel in 4000 cycles: %0d %0d %0d %0d",
+             grants_by_sc[0] - sc_mark[0], grants_by_sc[1] - sc_mark[1],
+             grants_by_sc[2] - sc_mark[2], grants_by_sc[3] - sc_mark[3]);
+    foreach (grants_by_sc[sc]) begin
+      if ((grants_by_sc[sc] - sc_mark[sc]) * 5 < grants_total - mark)
+        fail($sformatf("subchannel %0d got %0d of %0d grants", sc, grants_by_sc[sc] - sc_mark[sc],
+                       grants_total - mark));
+    end
+    drain(5000);
+    default_settings();
+    foreach (host_sc[host]) host_sc[host] = -1;
     host_bw_only = '0;
 
     // ---- End ----

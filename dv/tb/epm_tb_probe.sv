@@ -1,0 +1,212 @@
+// ============================================================================
+// epm_tb_probe.sv  Stage occupancy and wait counts, direct build
+// ============================================================================
+
+// Instantiated in tb_direct and enabled with +probe. Every +probe_interval
+// core cycles it prints per-cycle means of the occupancy and wait counts of
+// each stage a read passes, from the pool to the host's response credits.
+module epm_tb_probe
+  import epm_pkg::*;
+(
+    input logic i_clk
+);
+
+  localparam int PORTS = DIRECT_PORTS;
+  localparam int QUEUES = 2 * PORTS;
+
+  bit     enabled;
+  int     interval;
+  longint cycles;
+  longint arrivals;
+  longint pooled;
+  longint heads;
+  longint eligible;
+  longint held;
+  longint no_entry;
+  longint no_limit;
+  longint out_profile;
+  longint grants_host;
+  longint grants_clear;
+  longint bypasses;
+  longint adm_host;
+  longint adm_clear;
+  longint clear_demand;
+  longint clear_behind;
+  longint clear_ready;
+  longint trk_reads     [SUBCHANNELS];
+  longint trk_writes    [SUBCHANNELS];
+  longint queue_reads   [SUBCHANNELS];
+  longint queue_writes  [SUBCHANNELS];
+  longint drain         [SUBCHANNELS];
+  longint rd_cmds       [SUBCHANNELS];
+  longint wr_cmds       [SUBCHANNELS];
+  longint line_stall    [PORTS];
+  longint line_moves    [PORTS];
+  longint rsp_buffered  [PORTS];
+  longint rsp_credits   [PORTS];
+  longint reads_out     [PORTS];
+
+  initial begin
+    enabled = $test$plusargs("probe");
+    if (!$value$plusargs("probe_interval=%d", interval)) interval = 5000;
+    clear();
+  end
+
+  function automatic void clear();
+    cycles       = 0;
+    arrivals     = 0;
+    pooled       = 0;
+    heads        = 0;
+    eligible     = 0;
+    held         = 0;
+    no_entry     = 0;
+    no_limit     = 0;
+    out_profile  = 0;
+    grants_host  = 0;
+    grants_clear = 0;
+    bypasses     = 0;
+    adm_host     = 0;
+    adm_clear    = 0;
+    clear_demand = 0;
+    clear_behind = 0;
+    clear_ready  = 0;
+    for (int sc = 0; sc < SUBCHANNELS; sc++) begin
+      trk_reads[sc]    = 0;
+      trk_writes[sc]   = 0;
+      queue_reads[sc]  = 0;
+      queue_writes[sc] = 0;
+      drain[sc]        = 0;
+      rd_cmds[sc]      = 0;
+      wr_cmds[sc]      = 0;
+    end
+    for (int port = 0; port < PORTS; port++) begin
+      line_stall[port]   = 0;
+      line_moves[port]   = 0;
+      rsp_buffered[port] = 0;
+      rsp_credits[port]  = 0;
+      reads_out[port]    = 0;
+    end
+  endfunction
+
+  function automatic real mean(input longint total);
+    return real'(total) / real'(cycles);
+  endfunction
+
+  // ---- Sampling ----
+  always @(posedge i_clk) begin
+    if (enabled && tb_direct.ctl.core_rst_n && tb_direct.u_dut.u_core.o_enable) begin
+      cycles++;
+      arrivals += $countones(tb_direct.u_dut.u_core.i_hp_valid);
+      for (int q = 0; q < QUEUES; q++) begin
+        pooled += longint'(tb_direct.u_dut.u_core.u_qos.queue_count[q]);
+      end
+      heads    += $countones(tb_direct.u_dut.u_core.u_qos.head_valid);
+      eligible += $countones(tb_direct.u_dut.u_core.u_qos.req_valid[QUEUES-1:0]);
+      for (int q = 0; q < QUEUES; q++) begin
+        if (tb_direct.u_dut.u_core.u_qos.head_valid[q] &&
+            !tb_direct.u_dut.u_core.u_qos.req_valid[q]) begin
+          int sc;
+          int host;
+          sc   = int'(tb_direct.u_dut.u_core.u_qos.head_sc[q]);
+          host = q / 2;
+          if (!tb_direct.u_dut.u_core.u_qos.pres_valid[q]) begin
+            held++;
+          end else if (!tb_direct.u_dut.u_core.u_qos.head_write[q] &&
+                       !(q % 2 ? tb_direct.u_dut.u_core.u_qos.read_ok_lat[sc] :
+                                 tb_direct.u_dut.u_core.u_qos.read_ok_bw[sc])) begin
+            no_entry++;
+          end else if (tb_direct.u_dut.u_core.u_qos.head_write[q] &&
+                       !(q % 2 ? tb_direct.u_dut.u_core.u_qos.write_ok_lat[sc] :
+                                 tb_direct.u_dut.u_core.u_qos.write_ok_bw[sc])) begin
+            no_entry++;
+          end else if (!tb_direct.u_dut.u_core.u_qos.head_write[q] &&
+                       !tb_direct.u_dut.u_core.u_qos.below_one_r[host]) begin
+            no_limit++;
+          end else begin
+            out_profile++;
+          end
+        end
+      end
+      for (int k = 0; k < 2; k++) begin
+        if (tb_direct.u_dut.u_core.u_qos.grant[k][QUEUES-1:0] != '0) grants_host++;
+        if (tb_direct.u_dut.u_core.u_qos.grant[k][QUEUES]) grants_clear++;
+        if (tb_direct.u_dut.u_core.u_qos.o_adm_valid[k]) begin
+          if (tb_direct.u_dut.u_core.u_qos.o_adm_req[k].source == SRC_HOST) adm_host++;
+          if (tb_direct.u_dut.u_core.u_qos.o_adm_req[k].source == SRC_CLEAR) adm_clear++;
+        end
+      end
+      if (tb_direct.u_dut.u_core.u_qos.bypass_go) bypasses++;
+      if (tb_direct.u_dut.u_core.u_qos.clear_demands_r != '0) clear_demand++;
+      if (tb_direct.u_dut.u_core.u_qos.behind[0]) clear_behind++;
+      if (!tb_direct.u_dut.u_core.u_qos.clear_empty) clear_ready++;
+      for (int sc = 0; sc < SUBCHANNELS; sc++) begin
+        trk_reads[sc]  += PART_ENTRIES - longint'(tb_direct.u_dut.u_core.free_read[sc]);
+        trk_writes[sc] += PART_ENTRIES - longint'(tb_direct.u_dut.u_core.free_write[sc]);
+      end
+      queue_reads[0]  += $countones(tb_direct.u_dut.u_core.g_sc[0].u_sched.rd_valid);
+      queue_reads[1]  += $countones(tb_direct.u_dut.u_core.g_sc[1].u_sched.rd_valid);
+      queue_reads[2]  += $countones(tb_direct.u_dut.u_core.g_sc[2].u_sched.rd_valid);
+      queue_reads[3]  += $countones(tb_direct.u_dut.u_core.g_sc[3].u_sched.rd_valid);
+      queue_writes[0] += $countones(tb_direct.u_dut.u_core.g_sc[0].u_sched.wr_valid);
+      queue_writes[1] += $countones(tb_direct.u_dut.u_core.g_sc[1].u_sched.wr_valid);
+      queue_writes[2] += $countones(tb_direct.u_dut.u_core.g_sc[2].u_sched.wr_valid);
+      queue_writes[3] += $countones(tb_direct.u_dut.u_core.g_sc[3].u_sched.wr_valid);
+      drain[0] += longint'(tb_direct.u_dut.u_core.g_sc[0].u_sched.drain_r);
+      drain[1] += longint'(tb_direct.u_dut.u_core.g_sc[1].u_sched.drain_r);
+      drain[2] += longint'(tb_direct.u_dut.u_core.g_sc[2].u_sched.drain_r);
+      drain[3] += longint'(tb_direct.u_dut.u_core.g_sc[3].u_sched.drain_r);
+      for (int sc = 0; sc < SUBCHANNELS; sc++) begin
+        if (tb_direct.u_dut.u_core.col_cmd[sc].valid) begin
+          if (tb_direct.u_dut.u_core.col_cmd[sc].is_write) wr_cmds[sc]++;
+          else rd_cmds[sc]++;
+        end
+      end
+      for (int port = 0; port < PORTS; port++) begin
+        if (tb_direct.u_dut.u_core.o_hp_line_valid[port]) begin
+          if (tb_direct.u_dut.u_core.i_hp_line_ready[port]) line_moves[port]++;
+          else line_stall[port]++;
+        end
+      end
+      rsp_buffered[0] += 128 - $countones(tb_direct.u_dut.g_port[0].u_host_port.u_rsp_buf.free_r);
+      rsp_buffered[1] += 128 - $countones(tb_direct.u_dut.g_port[1].u_host_port.u_rsp_buf.free_r);
+      rsp_buffered[2] += 128 - $countones(tb_direct.u_dut.g_port[2].u_host_port.u_rsp_buf.free_r);
+      rsp_buffered[3] += 128 - $countones(tb_direct.u_dut.g_port[3].u_host_port.u_rsp_buf.free_r);
+      rsp_credits[0] += longint'(tb_direct.u_dut.g_port[0].u_host_port.u_credit.rsp_credit_r[0]);
+      rsp_credits[1] += longint'(tb_direct.u_dut.g_port[1].u_host_port.u_credit.rsp_credit_r[0]);
+      rsp_credits[2] += longint'(tb_direct.u_dut.g_port[2].u_host_port.u_credit.rsp_credit_r[0]);
+      rsp_credits[3] += longint'(tb_direct.u_dut.g_port[3].u_host_port.u_credit.rsp_credit_r[0]);
+      for (int port = 0; port < PORTS; port++) begin
+        reads_out[port] += longint'(tb_direct.u_dut.u_core.u_qos.reads_r[port]);
+      end
+      if (cycles == longint'(interval)) begin
+        report();
+        clear();
+      end
+    end
+  end
+
+  // ---- Report ----
+  function automatic void report();
+    string text;
+    $display("probe: %0d cycles, arrivals %.3f/cycle, pooled %.1f, heads %.2f, eligible %.2f",
+             cycles, mean(arrivals), mean(pooled), mean(heads), mean(eligible));
+    $display("probe: blocked heads per cycle: held %.2f, no tracker entry %.2f, read limit %.2f, profile %.2f",
+             mean(held), mean(no_entry), mean(no_limit), mean(out_profile));
+    $display("probe: grants/cycle host %.3f clear %.3f bypass %.3f, admitted host %.3f clear %.3f",
+             mean(grants_host), mean(grants_clear), mean(bypasses), mean(adm_host),
+             mean(adm_clear));
+    $display("probe: clear ready %.3f, at demand rank %.3f, behind its minimum rate %.3f",
+             mean(clear_ready), mean(clear_demand), mean(clear_behind));
+    for (int sc = 0; sc < SUBCHANNELS; sc++) begin
+      $display("probe: sc%0d tracker reads %5.1f writes %5.1f, queue reads %5.1f writes %5.1f, drain %4.2f, RD %.3f WR %.3f per cycle",
+               sc, mean(trk_reads[sc]), mean(trk_writes[sc]), mean(queue_reads[sc]),
+               mean(queue_writes[sc]), mean(drain[sc]), mean(rd_cmds[sc]), mean(wr_cmds[sc]));
+    end
+    for (int port = 0; port < PORTS; port++) begin
+      $display("probe: port%0d line moves %.3f stalls %.3f, response buffer %5.1f, response credits %5.1f, reads outstanding %5.1f",
+               port, mean(line_moves[port]), mean(line_stall[port]), mean(rsp_buffered[port]),
+               mean(rsp_credits[port]), mean(reads_out[port]));
+    end
+  endfunction
+
+endmodule
