@@ -91,9 +91,10 @@ Each was checked against the design as built.
    R2-5   Two port resets close together let an old    Data        Fixed. The port stays closed until no        ``tracker`` (old-generation drop and busy
           read answer a new request                    corruption  tracker entry of the old generation is left  flag). No top-level double-reset test
                                                                                                                 yet
-   R2-6   A write to an uncleared region delays a      Target      Still open. A latency-class read still       Listed in the README known issues
-          latency-class read of the same host by over  miss        waits behind the same host's held
-          500 cycles                                               latency-class write
+   R2-6   A write to an uncleared region delays a      Target      Fixed. The write is parked while its region  ``qos`` (held writes: reads passing a
+          latency-class read of the same host by over  miss        is cleared, reads of other lines pass it,    park, a read of the parked line kept
+          500 cycles                                               and a read of its line waits and takes its   behind it). No top-level test yet
+                                                                   data
    =====  ===========================================  ==========  ===========================================  ==========================================
 
 3 Changes Since the Reviews

@@ -222,18 +222,30 @@ regions are zeroed by a background clear in ascending region order, a demanded
 region first. A whole extent takes 4,194,304 zero writes, about 7 ms at the full
 rate of one a cycle. A read of a region the
 clear has not passed returns zeros. A write to such a region waits until that
-region has been cleared, which the clear engine does next at demand priority, and
-later requests of the same host and class wait behind it. When every region has
+region has been cleared, which the clear engine does next at demand priority.
+Section 4 gives the order of the requests that follow it. When every region has
 been cleared the extent becomes Active and clean.
 
 4 Ordering and Outcomes
 =======================
 
 Requests are admitted into the transaction tracker one or two per core cycle.
-Within one host, one class and one lane, requests are admitted in arrival order.
-Nothing else is ordered, so two requests of different hosts, different classes or
-different lanes may be admitted in either order, unless the first one's response
-reached the host before the second was sent.
+Within one host, one class and one lane, requests are admitted in arrival order,
+with the single exception of a write to an uncleared region below. Nothing else
+is ordered, so two requests of different hosts, different classes or different
+lanes may be admitted in either order, unless the first one's response reached
+the host before the second was sent.
+
+A host write to a region that its clear has not passed is parked while the region
+is cleared. Later reads of the same host and class to other lines are admitted
+ahead of the parked write, so a latency-class read never waits for the clear of
+another line's region. A later read of the parked write's line waits until that
+write has been admitted and returns its data. Later writes of the same host and
+class wait behind the parked write, and so does every request of the host and
+class that arrives behind a waiting read. Each host and class has one park, so a
+second write to an uncleared region waits at the head of its queue until the
+first has been admitted. The write completion of a parked write is sent when it
+is admitted.
 
 A read returns the data of the last write to its line admitted before it, or
 zeros if there is none since the extent was last handed out. For a checker this
@@ -253,8 +265,10 @@ outcome wherever requests meet on one line or resource.
    Write after read, same line                 The read returns the older data
    Read of a write not yet sent to DRAM        Data copied from the write buffer, no ECC event
    Read of an uncleared region                 Zeros, status OK, no DRAM access
-   Host write to an uncleared region           Waits for its region to be cleared, then admitted
-                                               and completed, and later reads see it
+   Host write to an uncleared region           Parked until its region has been cleared, then
+                                               admitted and completed. Later reads of its line
+                                               return its data, and later reads of other lines
+                                               may be admitted ahead of it
    Scrub write-back against host or clear      Write-back dropped if any write to the line was
    write                                       admitted after the scrub read
    Release with requests in flight             Requests admitted before the release complete
