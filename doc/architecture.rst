@@ -147,7 +147,44 @@ stage. A line with a syndrome goes through one correction stage, and the stream
 stays on the delayed path until the next idle cycle, so lines never collide. An
 uncorrectable beat poisons the whole line.
 
-7 Storage
+The error of a faulty line (its kind, DRAM address and the syndrome of the lowest
+faulty beat) travels with the line through the read buffer queue, and the data path
+reports it in the cycle after the tracker takes the line. The report is therefore
+tied to the tracker entry that read the line and carries that entry's index. The
+zero-syndrome path is unchanged by this and still forwards a clean line in the
+stage of its last beat.
+
+7 Patrol Scrub and Error Log
+============================
+
+The patrol walker holds a device line address and has one line open at a time.
+When the interval timer expires it presents the line's extent and region to the
+extent manager, which answers one cycle later from its registered table and clear
+maps. An owned line is read. A line of a Free or Draining extent moves the walker to
+the next extent, and an uncleared region of a Clearing extent moves it to the next
+region, so each lookup costs two cycles and a full pass over an empty pool takes
+about 1,000 cycles. A read that returns with only correctable beats is followed by
+a write-back of the corrected data.
+
+Admission stage B rechecks every scrub request against the live table. A scrub
+read whose line is no longer owned is served by zero fill, and a scrub write-back
+is dropped if its line is no longer owned or if a write to the line was admitted
+after the scrub read. Scrub entries carry the drain epoch, so a release also
+waits for them.
+
+A scrub detection is recognised by where its line went. The tracker hands a
+scrub line to the walker in the cycle it takes the line from the data path, and
+the data path reports the line's error one cycle later, so the walker marks the
+report of a subchannel as a scrub detection when that subchannel's line went to
+the walker in the cycle before. A host read of the same line is a different
+entry, leaves the data path in another cycle and is never marked.
+
+Reports are registered as one bit per source and counter, counted with a
+population count in the next cycle and added to the saturating counters in the
+same cycle. The first-error capture picks the lowest-numbered report of the cycle
+directly from the inputs.
+
+8 Storage
 =========
 
 The large storage elements are listed below. Each sits behind ``epm_ram_1r1w``.
@@ -166,7 +203,7 @@ The large storage elements are listed below. Each sits behind ``epm_ram_1r1w``.
    Histograms          16 x 32 or 256 x 32  one per lane
    ==================  ===================  ==============================
 
-8 Latency Budget
+9 Latency Budget
 ================
 
 The idle closed-bank read path is budgeted below in core cycles, with a host cycle

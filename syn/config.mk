@@ -32,8 +32,8 @@ UNIT_PARAMS_tracker_direct     := NLANES 4
 UNIT_PARAMS_tracker_switched   := NLANES 2
 UNIT_PARAMS_datapath_direct    := SC 0
 UNIT_PARAMS_datapath_switched  := SC 0
-UNIT_PARAMS_scrub_direct       := NREPORTS 14
-UNIT_PARAMS_scrub_switched     := NREPORTS 10
+UNIT_PARAMS_scrub_direct       := NREPORTS 10
+UNIT_PARAMS_scrub_switched     := NREPORTS 6
 UNIT_PARAMS_regs_direct        := NLANES 4 SWITCHED 0
 UNIT_PARAMS_regs_switched      := NLANES 2 SWITCHED 1
 

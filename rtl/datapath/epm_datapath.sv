@@ -53,11 +53,19 @@ module epm_datapath
     epm_entry_t write_index;
   } copy_req_t;
 
+  // What a faulty line reports when it leaves
+  typedef struct packed {
+    logic              error;
+    epm_dram_addr_t    dram;
+    logic [SYND_W-1:0] syndrome;
+  } line_error_t;
+
   // Checked line without its data
   typedef struct packed {
-    epm_entry_t index;
-    logic       poison;
-    logic       corrected;
+    epm_entry_t  index;
+    logic        poison;
+    logic        corrected;
+    line_error_t error;
   } line_tag_t;
 
   // ==========================================================================
@@ -269,14 +277,15 @@ module epm_datapath
   assign ecc_line.data      = corr_valid_r ? corr_line : raw_line;
 
   // ==========================================================================
-  // Error report
+  // Line error
   // ==========================================================================
 
-  logic            [BURST_BEATS-1:0] first_grant;
-  logic            [ BEAT_IDX_W-1:0] first_beat;
-  logic                              first_found;
-  epm_err_report_t                   report_nxt;
-  epm_err_report_t                   report_r;
+  // The error travels with its line and is reported when the line leaves, so
+  // that the report can be tied to the read that takes it.
+  logic        [BURST_BEATS-1:0] first_grant;
+  logic        [ BEAT_IDX_W-1:0] first_beat;
+  logic                          first_found;
+  line_error_t                   ecc_error;
 
   epm_pick_first #(
       .N(BURST_BEATS)
@@ -287,24 +296,9 @@ module epm_datapath
       .o_valid(first_found)
   );
 
-  always_comb begin
-    report_nxt          = '0;
-    report_nxt.valid    = corr_error;
-    report_nxt.kind     = corr_poison ? ERR_UE : ERR_CE;
-    report_nxt.sc       = SC_W'(SC);
-    report_nxt.dram     = corr_dram_r;
-    report_nxt.syndrome = corr_syndrome_r[first_beat];
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      report_r <= '0;
-    end else begin
-      report_r <= report_nxt;
-    end
-  end
-
-  assign o_err_report = report_r;
+  assign ecc_error.error    = corr_error;
+  assign ecc_error.dram     = corr_dram_r;
+  assign ecc_error.syndrome = corr_syndrome_r[first_beat];
 
   // ==========================================================================
   // Read buffer
@@ -329,6 +323,7 @@ module epm_datapath
   assign rb_new.index     = ecc_line.index;
   assign rb_new.poison    = ecc_line.poison;
   assign rb_new.corrected = ecc_line.corrected;
+  assign rb_new.error     = ecc_error;
 
   epm_ram_1r1w #(
       .WIDTH(LINE_BITS),
@@ -390,6 +385,8 @@ module epm_datapath
   logic                       out_valid_r;
   epm_dp_line_t               out_line_r;
   epm_dp_line_t               out_line_nxt;
+  line_error_t                out_error_r;
+  line_error_t                out_error_nxt;
 
   // A fresh line may pass only when no DRAM line waits before it
   assign fresh_ok = ecc_valid && !rb_hold_r && rb_empty;
@@ -417,24 +414,29 @@ module epm_datapath
   assign zero_taken    = out_free && out_grant[OUT_ZERO];
 
   always_comb begin
-    out_line_nxt = out_line_r;
+    out_line_nxt  = out_line_r;
+    out_error_nxt = out_error_r;
     if (rb_hold_taken) begin
       out_line_nxt.index     = rb_hold_tag_r.index;
       out_line_nxt.poison    = rb_hold_tag_r.poison;
       out_line_nxt.corrected = rb_hold_tag_r.corrected;
       out_line_nxt.data      = rb_rd_data;
+      out_error_nxt          = rb_hold_tag_r.error;
     end else if (fresh_taken) begin
-      out_line_nxt = ecc_line;
+      out_line_nxt  = ecc_line;
+      out_error_nxt = ecc_error;
     end else if (copy_taken) begin
       out_line_nxt.index     = copy_hold_index_r;
       out_line_nxt.poison    = 1'b0;
       out_line_nxt.corrected = 1'b0;
       out_line_nxt.data      = copy_line_r;
+      out_error_nxt.error    = 1'b0;
     end else if (zero_taken) begin
       out_line_nxt.index     = zero_head;
       out_line_nxt.poison    = 1'b0;
       out_line_nxt.corrected = 1'b0;
       out_line_nxt.data      = '0;
+      out_error_nxt.error    = 1'b0;
     end
   end
 
@@ -450,8 +452,39 @@ module epm_datapath
     out_line_r <= out_line_nxt;
   end
 
+  // The error flag is control state because it gates the report
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_error_r <= '0;
+    end else begin
+      out_error_r <= out_error_nxt;
+    end
+  end
+
   assign o_line_valid = out_valid_r;
   assign o_line       = out_line_r;
+
+  // ==========================================================================
+  // Error report
+  // ==========================================================================
+
+  // One report per faulty line, in the cycle after the tracker takes it
+  epm_err_report_t report_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      report_r <= '0;
+    end else begin
+      report_r.valid    <= out_valid_r && i_line_ready && out_error_r.error;
+      report_r.kind     <= out_line_r.poison ? ERR_UE : ERR_CE;
+      report_r.sc       <= SC_W'(SC);
+      report_r.dram     <= out_error_r.dram;
+      report_r.syndrome <= out_error_r.syndrome;
+      report_r.entry    <= out_line_r.index;
+    end
+  end
+
+  assign o_err_report = report_r;
 
   // ==========================================================================
   // Assertions
@@ -515,6 +548,11 @@ module epm_datapath
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       out_grant_valid |-> out_grant == (SOURCES'(1) << out_grant_index))
   else $error("epm_datapath: output grant and index disagree");
+
+  a_report_matches_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_line_valid && i_line_ready |-> out_error_r.error == (o_line.poison || o_line.corrected))
+  else $error("epm_datapath: error flag disagrees with the line it leaves with");
 
   a_first_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

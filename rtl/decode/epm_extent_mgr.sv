@@ -39,7 +39,13 @@ module epm_extent_mgr
     input  logic                i_clr_admitted,
 
     // Demand clear from a held write
-    input epm_region_evt_t i_demand
+    input epm_region_evt_t i_demand,
+
+    // Ownership query from the patrol walker, answered one cycle later
+    input  epm_extent_id_t                i_query_extent,
+    input  logic           [REGION_W-1:0] i_query_region,
+    output epm_ext_state_e                o_query_state,
+    output logic                          o_query_cleared
 );
 
   import epm_decode_pkg::*;
@@ -351,6 +357,34 @@ module epm_extent_mgr
   assign o_cmd_status.busy   = busy_r;
   assign o_cmd_status.result = result_r;
   assign o_cmd_done          = done_r;
+
+  // ---- Scrub query ----
+  logic           query_cleared;
+  epm_ext_state_e query_state_r;
+  logic           query_cleared_r;
+
+  always_comb begin
+    query_cleared = 1'b0;
+    for (int slot = 0; slot < CLEAR_SLOTS; slot++) begin
+      if (o_clear_active[slot] && (o_clear_extent[slot] == i_query_extent) &&
+          o_clear_map[slot][i_query_region]) begin
+        query_cleared = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      query_state_r   <= EXT_FREE;
+      query_cleared_r <= 1'b0;
+    end else begin
+      query_state_r   <= extent_r[i_query_extent].state;
+      query_cleared_r <= query_cleared;
+    end
+  end
+
+  assign o_query_state   = query_state_r;
+  assign o_query_cleared = query_cleared_r;
 
   // ---- Assertions ----
 `ifndef SYNTHESIS

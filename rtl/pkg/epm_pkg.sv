@@ -340,6 +340,7 @@ package epm_pkg;
     logic [SC_W-1:0]   sc;
     epm_dram_addr_t    dram;
     logic [SYND_W-1:0] syndrome;
+    epm_entry_t        entry;
     epm_host_t         host;
     epm_haddr_t        haddr;
   } epm_err_report_t;
@@ -510,7 +511,12 @@ package epm_pkg;
     logic [ERR_COUNT_W-1:0] ue;
     logic [ERR_COUNT_W-1:0] access;
     logic [ERR_COUNT_W-1:0] malformed;
+    logic [ERR_COUNT_W-1:0] scrub_ce;
+    logic [ERR_COUNT_W-1:0] scrub_ue;
   } epm_err_counts_t;
+
+  // Counter clears, capture re-arm and scrub counter clear
+  localparam int ERR_CLEAR_W = 6;
 
   // Interrupt causes
   localparam int IRQ_W = 7;

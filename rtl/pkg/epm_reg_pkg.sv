@@ -51,6 +51,7 @@ package epm_reg_pkg;
   localparam epm_apb_addr_t REG_ERR_ACCESS = 16'h0518;
   localparam epm_apb_addr_t REG_ERR_MALFORM = 16'h051C;
   localparam epm_apb_addr_t REG_ERR_CLEAR = 16'h0520;
+  localparam epm_apb_addr_t REG_ERR_SCRUB = 16'h0524;
   localparam epm_apb_addr_t REG_FIRST_INFO = 16'h0530;
   localparam epm_apb_addr_t REG_FIRST_RC = 16'h0534;
   localparam epm_apb_addr_t REG_FIRST_HA_LO = 16'h0538;

@@ -51,7 +51,7 @@ module epm_regs
     input  logic             [SUBCHANNELS-1:0]   i_fw_idle,
 
     // Error log
-    output logic             [4:0]               o_count_clear,
+    output logic             [ERR_CLEAR_W-1:0]   o_count_clear,
     input  epm_err_counts_t                      i_counts,
     input  epm_err_report_t                      i_first,
     input  logic             [IRQ_W-1:0]         i_irq_events,
@@ -225,7 +225,7 @@ module epm_regs
       end else begin
         unique case (i_paddr)
           REG_ID, REG_STATUS, REG_TEMP, REG_EXT_STATUS, REG_EXT_INFO, REG_CLEAR_STAT,
-          REG_ERR_CE, REG_ERR_UE, REG_ERR_ACCESS, REG_ERR_MALFORM,
+          REG_ERR_CE, REG_ERR_UE, REG_ERR_ACCESS, REG_ERR_MALFORM, REG_ERR_SCRUB,
           REG_FIRST_INFO, REG_FIRST_RC, REG_FIRST_HA_LO, REG_FIRST_HA_HI: begin
             addr_ok = 1'b1;
           end
@@ -249,14 +249,14 @@ module epm_regs
   logic                              commit;
   logic [SUBCHANNELS-1:0]            fw_push_nxt;
   logic                              ext_cmd_nxt;
-  logic [4:0]                        count_clear_nxt;
+  logic [ERR_CLEAR_W-1:0]            count_clear_nxt;
   logic                              hist_clear_start;
 
   assign wr_hit = write_access && write_ok;
   assign commit = wr_hit && (i_paddr == REG_COMMIT) && i_pwdata[0];
   assign ext_cmd_nxt = wr_hit && (i_paddr == REG_EXT_CMD) && !i_ext_status.busy;
   assign hist_clear_start = wr_hit && (i_paddr == REG_HIST_CLEAR) && i_pwdata[0];
-  assign count_clear_nxt = (wr_hit && (i_paddr == REG_ERR_CLEAR)) ? i_pwdata[4:0] : 5'd0;
+  assign count_clear_nxt = (wr_hit && (i_paddr == REG_ERR_CLEAR)) ? i_pwdata[ERR_CLEAR_W-1:0] : '0;
 
   always_comb begin
     fw_push_nxt = '0;
@@ -619,6 +619,10 @@ module epm_regs
         REG_ERR_UE:      read_data[15:0] = i_counts.ue;
         REG_ERR_ACCESS:  read_data[15:0] = i_counts.access;
         REG_ERR_MALFORM: read_data[15:0] = i_counts.malformed;
+        REG_ERR_SCRUB: begin
+          read_data[15:0]  = i_counts.scrub_ce;
+          read_data[31:16] = i_counts.scrub_ue;
+        end
         REG_FIRST_INFO: begin
           read_data[0]     = i_first.valid;
           read_data[2:1]   = i_first.kind;
@@ -632,6 +636,7 @@ module epm_regs
         end
         REG_FIRST_RC: begin
           read_data[16:0]  = i_first.dram.row;
+          read_data[21:17] = i_first.entry;
           read_data[29:24] = i_first.dram.col;
         end
         REG_FIRST_HA_LO: read_data = i_first.haddr[31:0];

@@ -4,12 +4,19 @@
 
 module epm_scrub
   import epm_pkg::*;
+  import epm_decode_pkg::*;
 #(
-    parameter int NREPORTS = 14
+    parameter int NREPORTS = 10
 ) (
     input logic           i_clk,
     input logic           i_rst_n,
     input epm_scrub_cfg_t i_cfg,
+
+    // Ownership of the walker's line, answered one cycle later
+    output epm_extent_id_t                o_query_extent,
+    output logic           [REGION_W-1:0] o_query_region,
+    input  epm_ext_state_e                i_query_state,
+    input  logic                          i_query_cleared,
 
     // Patrol requests into admission
     output logic            o_scrub_valid,
@@ -18,76 +25,83 @@ module epm_scrub
     input  logic            i_scrub_ready,
     input  epm_scrub_line_t i_scrub_line,
 
-    // Error reports from every unit
-    input epm_err_report_t [NREPORTS-1:0] i_report,
-    input logic                           i_protocol_err,
+    // Error reports: ECC by subchannel, then every other source
+    input epm_err_report_t [SUBCHANNELS-1:0] i_ecc_report,
+    input epm_err_report_t [   NREPORTS-1:0] i_report,
+    input logic                              i_protocol_err,
 
     // Register side
-    input  logic            [      4:0] i_count_clear,
-    output epm_err_counts_t             o_counts,
-    output epm_err_report_t             o_first,
-    output logic            [IRQ_W-1:0] o_irq_events
+    input  logic            [ERR_CLEAR_W-1:0] i_count_clear,
+    output epm_err_counts_t                   o_counts,
+    output epm_err_report_t                   o_first,
+    output logic            [      IRQ_W-1:0] o_irq_events
 );
 
   // ==========================================================================
   // Constants
   // ==========================================================================
 
-  localparam int KINDS = 4;
-  localparam int HITS_W = $clog2(NREPORTS + 1);
-  localparam int REPORT_IDX_W = (NREPORTS > 1) ? $clog2(NREPORTS) : 1;
+  localparam int SOURCES = SUBCHANNELS + NREPORTS;
+  localparam int SOURCE_IDX_W = $clog2(SOURCES);
+  localparam int HITS_W = $clog2(SOURCES + 1);
   localparam int INTERVAL_W = $bits(i_cfg.interval);
-  localparam int REARM = 4;
 
-  // Device address bits recovered from the DRAM fields
-  localparam int ROW_LOW_W = ROW_W - EXTENT_W;
-  localparam int BG_HASH_LSB = 2;
+  // Counters, in the order of their clear bits
+  localparam int COUNTERS = 6;
+  localparam int CNT_CE = 0;
+  localparam int CNT_UE = 1;
+  localparam int CNT_ACCESS = 2;
+  localparam int CNT_MALFORMED = 3;
+  localparam int CNT_SCRUB_CE = 4;
+  localparam int CNT_SCRUB_UE = 5;
+  localparam int CLEAR_REARM = 4;
+  localparam int CLEAR_SCRUB = 5;
 
-  typedef struct packed {
-    logic [SC_W-1:0] sc;
-    epm_dram_addr_t  dram;
-  } walk_addr_t;
+  localparam int REGION_LSB = REGION_LINE_W;
+  localparam int EXTENT_LSB = REGION_LINE_W + REGION_W;
 
-  typedef enum logic [1:0] {
-    WALK_IDLE  = 2'd0,
-    WALK_READ  = 2'd1,
-    WALK_WAIT  = 2'd2,
-    WALK_WRITE = 2'd3
+  typedef enum logic [2:0] {
+    WALK_IDLE   = 3'd0,
+    WALK_LOOK   = 3'd1,
+    WALK_DECIDE = 3'd2,
+    WALK_READ   = 3'd3,
+    WALK_WAIT   = 3'd4,
+    WALK_WRITE  = 3'd5
   } walk_state_e;
 
   // ==========================================================================
   // Patrol walker
   // ==========================================================================
 
-  walk_state_e                   state_r;
-  walk_state_e                   state_nxt;
-  walk_addr_t                    walk_r;
-  logic         [INTERVAL_W-1:0] timer_r;
-  logic         [INTERVAL_W-1:0] interval_last;
-  logic                          launch;
-  epm_dec_req_t                  req_r;
-  epm_dec_req_t                  req_nxt;
-  epm_line_t                     data_r;
-  logic                          write_back;
+  walk_state_e                     state_r;
+  walk_state_e                     state_nxt;
+  logic           [   DLINE_W-1:0] walk_r;
+  logic           [   DLINE_W-1:0] walk_nxt;
+  epm_extent_id_t                  walk_extent;
+  logic           [INTERVAL_W-1:0] timer_r;
+  logic           [INTERVAL_W-1:0] interval_last;
+  logic                            launch;
+  logic                            owned;
+  logic           [   DLINE_W-1:0] next_region;
+  logic           [   DLINE_W-1:0] next_extent;
+  logic           [      SC_W-1:0] walk_sc;
+  epm_dram_addr_t                  walk_dram;
+  logic           [  REGION_W-1:0] walk_region;
+  epm_dec_req_t                    req_r;
+  epm_dec_req_t                    req_nxt;
+  epm_line_t                       data_r;
+  logic                            write_back;
 
-  function automatic epm_dec_req_t scrub_request(input walk_addr_t address);
-    epm_dec_req_t request;
-    request = '0;
-    request.source = SRC_SCRUB;
-    request.cls = CLASS_BW;
-    request.sc = address.sc;
-    request.dram = address.dram;
-    request.extent = address.dram.row[ROW_W-1-:EXTENT_W];
-    request.region = {
-      address.dram.row[ROW_LOW_W-1:0],
-      address.dram.rank,
-      address.dram.bg ^ address.dram.row[BG_HASH_LSB+:BG_W]
-    };
-    return request;
-  endfunction
+  epm_dram_map u_walk_map (
+      .i_line  (walk_r),
+      .o_sc    (walk_sc),
+      .o_dram  (walk_dram),
+      .o_region(walk_region)
+  );
 
-  // Interval timer, restarted by every scrub read. A read that takes longer
-  // than the interval delays the next one instead of shortening its gap.
+  // Interval timer, restarted whenever the walker starts looking for a line.
+  // A line that takes longer than the interval delays the next one instead
+  // of shortening its gap.
   assign interval_last = (i_cfg.interval == '0) ? '0 : i_cfg.interval - 1'b1;
 
   always_ff @(posedge i_clk) begin
@@ -101,23 +115,56 @@ module epm_scrub
   end
 
   assign launch = (state_r == WALK_IDLE) && (timer_r == '0) && i_cfg.enable;
+
+  // Ownership of walk_r, registered by the extent manager
+  assign walk_extent    = walk_r[EXTENT_LSB+:EXTENT_W];
+  assign o_query_extent = walk_extent;
+  assign o_query_region = walk_region;
+  assign owned = (i_query_state == EXT_ACTIVE) || ((i_query_state == EXT_CLEARING) &&
+                                                    i_query_cleared);
+
+  assign next_region = {walk_r[DLINE_W-1:REGION_LSB] + 1'b1, REGION_LINE_W'(0)};
+  assign next_extent = {walk_extent + 1'b1, EXTENT_LSB'(0)};
+
   assign write_back = i_scrub_line.valid && i_scrub_line.corrected && !i_scrub_line.poison &&
       !i_scrub_line.cancelled;
 
-  // One line at a time: read, then write back a corrected line
+  // Look up the line, skip it if unowned, read it, then write back a corrected
+  // line. An unowned Clearing extent is skipped by region, any other by extent.
   always_comb begin
     state_nxt = state_r;
+    walk_nxt  = walk_r;
     req_nxt   = req_r;
     case (state_r)
       WALK_IDLE: begin
         if (launch) begin
-          state_nxt = WALK_READ;
-          req_nxt   = scrub_request(walk_r);
+          state_nxt = WALK_LOOK;
+        end
+      end
+      WALK_LOOK: begin
+        state_nxt = WALK_DECIDE;
+      end
+      WALK_DECIDE: begin
+        if (!i_cfg.enable) begin
+          state_nxt = WALK_IDLE;
+        end else if (owned) begin
+          state_nxt      = WALK_READ;
+          req_nxt        = '0;
+          req_nxt.source = SRC_SCRUB;
+          req_nxt.cls    = CLASS_BW;
+          req_nxt.sc     = walk_sc;
+          req_nxt.dram   = walk_dram;
+          req_nxt.extent = walk_extent;
+          req_nxt.region = walk_region;
+        end else begin
+          state_nxt = WALK_LOOK;
+          walk_nxt  = (i_query_state == EXT_CLEARING) ? next_region : next_extent;
         end
       end
       WALK_READ: begin
         if (i_scrub_ready) begin
           state_nxt = WALK_WAIT;
+          walk_nxt  = walk_r + 1'b1;
         end
       end
       WALK_WAIT: begin
@@ -144,10 +191,8 @@ module epm_scrub
       req_r   <= '0;
     end else begin
       state_r <= state_nxt;
+      walk_r  <= walk_nxt;
       req_r   <= req_nxt;
-      if (state_r == WALK_READ && i_scrub_ready) begin
-        walk_r <= walk_r + 1'b1;
-      end
     end
   end
 
@@ -162,53 +207,72 @@ module epm_scrub
   assign o_scrub_data  = data_r;
 
   // ==========================================================================
-  // Scrub detections
+  // Detection source
   // ==========================================================================
 
-  // The data path cannot tell a scrub read from a host read, so an ECC report
-  // for the line of the open scrub read is marked as a scrub detection.
-  epm_err_report_t [NREPORTS-1:0] marked;
-  logic                           scrub_open;
+  // A data path reports a line one cycle after the tracker took it, and the
+  // tracker hands a scrub line to the walker in the cycle it takes it, so a
+  // report belongs to a scrub read exactly when its subchannel's line went to
+  // the walker in the cycle before.
+  logic            [SUBCHANNELS-1:0] scrub_taken_r;
+  epm_err_report_t [    SOURCES-1:0] marked;
 
-  assign scrub_open = (state_r == WALK_WAIT);
-
-  always_comb begin
-    for (int i = 0; i < NREPORTS; i++) begin
-      marked[i] = i_report[i];
-      if (scrub_open && (i_report[i].kind inside {ERR_CE, ERR_UE}) &&
-          i_report[i].sc == req_r.sc && i_report[i].dram == req_r.dram) begin
-        marked[i].scrub = 1'b1;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scrub_taken_r <= '0;
+    end else begin
+      scrub_taken_r <= '0;
+      if (i_scrub_line.valid) begin
+        scrub_taken_r[i_scrub_line.sc] <= 1'b1;
       end
     end
   end
+
+  for (genvar sc = 0; sc < SUBCHANNELS; sc++) begin : g_mark
+    always_comb begin
+      marked[sc]       = i_ecc_report[sc];
+      marked[sc].scrub = scrub_taken_r[sc];
+    end
+  end
+
+  assign marked[SOURCES-1:SUBCHANNELS] = i_report;
 
   // ==========================================================================
   // Error counters
   // ==========================================================================
 
-  // Reports are summed per kind in one cycle and added in the next. A clear
-  // drops everything before its cycle and keeps the reports of that cycle.
-  logic [KINDS-1:0][     HITS_W-1:0] hits;
-  logic [KINDS-1:0][     HITS_W-1:0] hits_r;
-  logic [KINDS-1:0]                  clear_r;
-  logic [KINDS-1:0][ERR_COUNT_W-1:0] count_r;
-  logic [KINDS-1:0][ERR_COUNT_W-1:0] count_nxt;
-  logic [KINDS-1:0][  ERR_COUNT_W:0] count_sum;
+  // Reports are registered as one bit per source and counter, counted in the
+  // next cycle and added in the same one. A clear drops everything before its
+  // cycle and keeps the reports of that cycle.
+  logic [COUNTERS-1:0][    SOURCES-1:0] hit_bits;
+  logic [COUNTERS-1:0][    SOURCES-1:0] hit_bits_r;
+  logic [COUNTERS-1:0][     HITS_W-1:0] hits;
+  logic [COUNTERS-1:0]                  clear;
+  logic [COUNTERS-1:0]                  clear_r;
+  logic [COUNTERS-1:0][ERR_COUNT_W-1:0] count_r;
+  logic [COUNTERS-1:0][ERR_COUNT_W-1:0] count_nxt;
+  logic [COUNTERS-1:0][  ERR_COUNT_W:0] count_sum;
 
-  always_comb begin
-    hits = '0;
-    for (int i = 0; i < NREPORTS; i++) begin
-      if (i_report[i].valid) begin
-        hits[i_report[i].kind] = hits[i_report[i].kind] + 1'b1;
-      end
-    end
+  for (genvar i = 0; i < SOURCES; i++) begin : g_hit
+    logic ecc;
+
+    assign ecc = marked[i].valid && (marked[i].kind inside {ERR_CE, ERR_UE});
+    assign hit_bits[CNT_CE][i] = marked[i].valid && (marked[i].kind == ERR_CE);
+    assign hit_bits[CNT_UE][i] = marked[i].valid && (marked[i].kind == ERR_UE);
+    assign hit_bits[CNT_ACCESS][i] = marked[i].valid && (marked[i].kind == ERR_ACCESS);
+    assign hit_bits[CNT_MALFORMED][i] = marked[i].valid && (marked[i].kind == ERR_MALFORMED);
+    assign hit_bits[CNT_SCRUB_CE][i] = ecc && marked[i].scrub && (marked[i].kind == ERR_CE);
+    assign hit_bits[CNT_SCRUB_UE][i] = ecc && marked[i].scrub && (marked[i].kind == ERR_UE);
   end
 
+  assign clear = {{2{i_count_clear[CLEAR_SCRUB]}}, i_count_clear[CNT_MALFORMED:CNT_CE]};
+
   always_comb begin
-    for (int k = 0; k < KINDS; k++) begin
-      count_sum[k] = {1'b0, count_r[k]} + (ERR_COUNT_W + 1)'(hits_r[k]);
+    for (int k = 0; k < COUNTERS; k++) begin
+      hits[k]      = HITS_W'($countones(hit_bits_r[k]));
+      count_sum[k] = {1'b0, count_r[k]} + (ERR_COUNT_W + 1)'(hits[k]);
       if (clear_r[k]) begin
-        count_nxt[k] = ERR_COUNT_W'(hits_r[k]);
+        count_nxt[k] = ERR_COUNT_W'(hits[k]);
       end else if (count_sum[k][ERR_COUNT_W]) begin
         count_nxt[k] = '1;
       end else begin
@@ -219,39 +283,39 @@ module epm_scrub
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hits_r  <= '0;
-      clear_r <= '0;
-      count_r <= '0;
+      hit_bits_r <= '0;
+      clear_r    <= '0;
+      count_r    <= '0;
     end else begin
-      hits_r  <= hits;
-      clear_r <= i_count_clear[KINDS-1:0];
-      count_r <= count_nxt;
+      hit_bits_r <= hit_bits;
+      clear_r    <= clear;
+      count_r    <= count_nxt;
     end
   end
 
-  assign o_counts.ce        = count_r[ERR_CE];
-  assign o_counts.ue        = count_r[ERR_UE];
-  assign o_counts.access    = count_r[ERR_ACCESS];
-  assign o_counts.malformed = count_r[ERR_MALFORMED];
+  assign o_counts.ce        = count_r[CNT_CE];
+  assign o_counts.ue        = count_r[CNT_UE];
+  assign o_counts.access    = count_r[CNT_ACCESS];
+  assign o_counts.malformed = count_r[CNT_MALFORMED];
+  assign o_counts.scrub_ce  = count_r[CNT_SCRUB_CE];
+  assign o_counts.scrub_ue  = count_r[CNT_SCRUB_UE];
 
   // ==========================================================================
   // First-error capture
   // ==========================================================================
 
-  logic            [    NREPORTS-1:0] capture_req;
-  logic            [    NREPORTS-1:0] capture_grant;
-  logic            [REPORT_IDX_W-1:0] capture_index;
+  logic            [     SOURCES-1:0] capture_req;
+  logic            [     SOURCES-1:0] capture_grant;
+  logic            [SOURCE_IDX_W-1:0] capture_index;
   logic                               capture_found;
   logic                               armed_r;
   logic                               rearm;
   epm_err_report_t                    first_r;
 
-  for (genvar i = 0; i < NREPORTS; i++) begin : g_capture_req
-    assign capture_req[i] = marked[i].valid && (marked[i].kind != ERR_MALFORMED);
-  end
+  assign capture_req = hit_bits[CNT_CE] | hit_bits[CNT_UE] | hit_bits[CNT_ACCESS];
 
   epm_pick_first #(
-      .N(NREPORTS)
+      .N(SOURCES)
   ) u_capture_pick (
       .i_req  (capture_req),
       .o_grant(capture_grant),
@@ -259,7 +323,7 @@ module epm_scrub
       .o_valid(capture_found)
   );
 
-  assign rearm = i_count_clear[REARM];
+  assign rearm = i_count_clear[CLEAR_REARM];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -285,10 +349,10 @@ module epm_scrub
 
   always_comb begin
     irq_nxt               = '0;
-    irq_nxt[IRQ_CE]       = (hits[ERR_CE] != '0);
-    irq_nxt[IRQ_UE]       = (hits[ERR_UE] != '0);
-    irq_nxt[IRQ_ACCESS]   = (hits[ERR_ACCESS] != '0);
-    irq_nxt[IRQ_MALFORM]  = (hits[ERR_MALFORMED] != '0);
+    irq_nxt[IRQ_CE]       = (hit_bits[CNT_CE] != '0);
+    irq_nxt[IRQ_UE]       = (hit_bits[CNT_UE] != '0);
+    irq_nxt[IRQ_ACCESS]   = (hit_bits[CNT_ACCESS] != '0);
+    irq_nxt[IRQ_MALFORM]  = (hit_bits[CNT_MALFORMED] != '0);
     irq_nxt[IRQ_PROTOCOL] = i_protocol_err;
   end
 
@@ -318,9 +382,19 @@ module epm_scrub
 
   a_line_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_scrub_line.valid |-> scrub_open && i_scrub_line.sc == req_r.sc &&
+      i_scrub_line.valid |-> state_r == WALK_WAIT && i_scrub_line.sc == req_r.sc &&
       i_scrub_line.dram == req_r.dram)
   else $error("epm_scrub: scrub line without a matching scrub read");
+
+  a_read_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == WALK_DECIDE && state_nxt == WALK_READ |-> owned)
+  else $error("epm_scrub: scrub read of a line without an owner");
+
+  a_ecc_only_from_data_paths :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (hit_bits[CNT_CE][SOURCES-1:SUBCHANNELS] | hit_bits[CNT_UE][SOURCES-1:SUBCHANNELS]) == '0)
+  else $error("epm_scrub: ECC report from a source other than a data path");
 
   a_capture_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -331,7 +405,7 @@ module epm_scrub
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !armed_r && !rearm |=> $stable(first_r))
   else $error("epm_scrub: first-error capture changed while not armed");
 
-  for (genvar k = 0; k < KINDS; k++) begin : g_count_checks
+  for (genvar k = 0; k < COUNTERS; k++) begin : g_count_checks
     a_count_monotonic :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !clear_r[k] |-> count_nxt[k] >= count_r[k])

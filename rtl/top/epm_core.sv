@@ -55,7 +55,7 @@ module epm_core
     input  logic           [SUBCHANNELS-1:0][BEATS_PER_CYCLE-1:0] i_phy_rddata_valid
 );
 
-  localparam int NREPORTS = SUBCHANNELS + 2 * NLANES + 2;
+  localparam int NREPORTS = 2 * NLANES + 2;
 
   // ---- Settings ----
   epm_timing_t                                            timing;
@@ -108,7 +108,11 @@ module epm_core
   epm_scrub_line_t                                        scrub_line;
   epm_err_report_t    [            1:0]                   trk_report;
   epm_err_report_t    [   NREPORTS-1:0]                   reports;
-  logic               [            4:0]                   count_clear;
+  logic               [ ERR_CLEAR_W-1:0]                   count_clear;
+  epm_extent_id_t                                         query_extent;
+  logic               [    REGION_W-1:0]                   query_region;
+  epm_ext_state_e                                         query_state;
+  logic                                                   query_cleared;
   epm_err_counts_t                                        err_counts;
   epm_err_report_t                                        first_err;
   logic               [      IRQ_W-1:0]                   irq_events;
@@ -210,7 +214,11 @@ module epm_core
       .o_clr_demand     (clr_demand),
       .i_clr_ready      (clr_ready),
       .i_clr_admitted   (clr_admitted),
-      .i_demand         (demand)
+      .i_demand         (demand),
+      .i_query_extent   (query_extent),
+      .i_query_region   (query_region),
+      .o_query_state    (query_state),
+      .o_query_cleared  (query_cleared)
   );
 
   // ---- Decoders, one per lane ----
@@ -402,7 +410,7 @@ module epm_core
   end
 
   // ---- Error reports ----
-  assign reports = {trk_report, i_hp_malformed, dec_report, dp_report};
+  assign reports = {trk_report, i_hp_malformed, dec_report};
 
   // ---- Patrol scrub and error log ----
   epm_scrub #(
@@ -411,11 +419,16 @@ module epm_core
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_cfg         (scrub_cfg),
+      .o_query_extent(query_extent),
+      .o_query_region(query_region),
+      .i_query_state (query_state),
+      .i_query_cleared(query_cleared),
       .o_scrub_valid (scrub_valid),
       .o_scrub_req   (scrub_req),
       .o_scrub_data  (scrub_data),
       .i_scrub_ready (scrub_ready),
       .i_scrub_line  (scrub_line),
+      .i_ecc_report  (dp_report),
       .i_report      (reports),
       .i_protocol_err(i_hp_protocol_err),
       .i_count_clear (count_clear),

@@ -69,6 +69,7 @@ module epm_tracker
   logic [1:0] reject;
   logic [1:0] zero_fill;
   logic [1:0] writeback_drop;
+  logic [1:0] scrub_unowned;
   logic [1:0] accept;
 
   for (genvar k = 0; k < 2; k++) begin : g_check
@@ -91,6 +92,11 @@ module epm_tracker
         end
       end
     end
+
+    // A scrub request whose line lost its owner while it waited is served by
+    // zero fill if a read, and dropped if a write-back.
+    assign scrub_unowned[k] = (i_adm_req[k].source == SRC_SCRUB) &&
+        (((state != EXT_ACTIVE) && (state != EXT_CLEARING)) || zero_fill[k]);
 
     assign accept[k] = i_adm_valid[k] && !reject[k] && !writeback_drop[k];
   end
@@ -115,7 +121,7 @@ module epm_tracker
     assign scrub_read[k]  = i_adm_valid[k] && !i_adm_req[k].is_write &&
         (i_adm_req[k].source == SRC_SCRUB);
     assign writeback_drop[k] = i_adm_valid[k] && i_adm_req[k].is_write &&
-        (i_adm_req[k].source == SRC_SCRUB) && (!watch_match || watch_hit_r);
+        (i_adm_req[k].source == SRC_SCRUB) && (!watch_match || watch_hit_r || scrub_unowned[k]);
   end
 
   always_ff @(posedge i_clk) begin
@@ -160,7 +166,8 @@ module epm_tracker
         (i_adm_valid[0] && (int'(i_adm_req[0].sc) == sc) && accept[0]);
     assign part_req[sc] = second ? i_adm_req[1] : i_adm_req[0];
     assign part_data[sc] = second ? i_adm_data[1] : i_adm_data[0];
-    assign part_zero[sc] = second ? zero_fill[1] : zero_fill[0];
+    assign part_zero[sc] = second ? (zero_fill[1] || scrub_unowned[1]) :
+        (zero_fill[0] || scrub_unowned[0]);
 
     epm_tracker_part #(
         .NLANES(NLANES)

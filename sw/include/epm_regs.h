@@ -134,6 +134,10 @@
 #define EPM_ERR_MALFORM          0x051Cu
 #define EPM_ERR_CLEAR            0x0520u
 #define EPM_ERR_CLEAR_REARM_SHIFT 4
+#define EPM_ERR_CLEAR_SCRUB_SHIFT 5
+#define EPM_ERR_SCRUB            0x0524u
+#define EPM_ERR_SCRUB_CE_SHIFT   0
+#define EPM_ERR_SCRUB_UE_SHIFT   16
 #define EPM_FIRST_INFO           0x0530u
 #define EPM_FIRST_INFO_VALID_SHIFT    0
 #define EPM_FIRST_INFO_KIND_SHIFT     1
@@ -146,6 +150,8 @@
 #define EPM_FIRST_INFO_SYNDROME_SHIFT 24
 #define EPM_FIRST_RC             0x0534u
 #define EPM_FIRST_RC_ROW_SHIFT   0
+#define EPM_FIRST_RC_ENTRY_SHIFT 17
+#define EPM_FIRST_RC_ENTRY_MASK  0x1Fu
 #define EPM_FIRST_RC_COL_SHIFT   24
 #define EPM_FIRST_HA_LO          0x0538u
 #define EPM_FIRST_HA_HI          0x053Cu

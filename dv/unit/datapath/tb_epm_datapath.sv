@@ -299,7 +299,12 @@ module tb_epm_datapath;
   bit r_exp_corrected[PART_ENTRIES];
 
   col_op_t pending[$];
-  exp_report_t exp_reports[$];
+  exp_report_t r_exp_report[PART_ENTRIES];
+  bit r_exp_error[PART_ENTRIES];
+
+  // Report due in the cycle after a faulty line was taken
+  bit report_due;
+  int report_slot;
 
   // Scheduler history, in DRAM clocks
   longint last_rd_bg[RANKS][BANK_GROUPS];
@@ -401,7 +406,7 @@ module tb_epm_datapath;
     for (int i = 0; i < PART_ENTRIES; i++) begin
       if (w_busy[i] || r_busy[i]) return 1'b0;
     end
-    return pending.size() == 0 && exp_reports.size() == 0;
+    return pending.size() == 0 && !report_due;
   endfunction
 
   // Clock after the last write data of a bank group
@@ -518,10 +523,8 @@ module tb_epm_datapath;
     r_exp_data[slot]      = data;
     r_exp_poison[slot]    = any_ue;
     r_exp_corrected[slot] = any_ce && !any_ue;
-    if (first >= 0) begin
-      exp_reports.push_back('{kind: any_ue ? ERR_UE : ERR_CE, dram: address,
-                            syndrome: first_syndrome});
-    end
+    r_exp_error[slot]  = (first >= 0);
+    r_exp_report[slot] = '{kind: any_ue ? ERR_UE : ERR_CE, dram: address, syndrome: first_syndrome};
   endfunction
 
   function automatic void program_timing(input int rd_lat, input int wr_lat);
@@ -545,7 +548,7 @@ module tb_epm_datapath;
     rd_inflight.delete();
     unissued.delete();
     pending.delete();
-    exp_reports.delete();
+    report_due = 1'b0;
   endfunction
 
   // ==========================================================================
@@ -592,20 +595,21 @@ module tb_epm_datapath;
       w_pins[slot]--;
     end
 
-    // ECC reports in read order
-    if (err_report.valid) begin
+    // ECC report in the cycle after its faulty line was taken
+    if (err_report.valid != report_due) begin
+      $fatal(1, "cycle %0d: ECC report valid %b, expected %b", cyc, err_report.valid, report_due);
+    end
+    if (report_due) begin
       exp_report_t want;
-      if (exp_reports.size() == 0) begin
-        $fatal(1, "cycle %0d: unexpected %s report for %h", cyc, err_report.kind.name(),
-               err_report.dram);
-      end
-      want = exp_reports.pop_front();
+      want = r_exp_report[report_slot];
       if (err_report.kind != want.kind || err_report.dram != want.dram ||
           err_report.syndrome != want.syndrome || err_report.sc != SC_W'(SC) ||
-          err_report.scrub || err_report.host != '0 || err_report.haddr != '0) begin
-        $fatal(1, "cycle %0d: report %s %h syndrome %h sc %0d, expected %s %h syndrome %h", cyc,
-               err_report.kind.name(), err_report.dram, err_report.syndrome, err_report.sc,
-               want.kind.name(), want.dram, want.syndrome);
+          int'(err_report.entry) != report_slot || err_report.scrub || err_report.host != '0 ||
+          err_report.haddr != '0) begin
+        $fatal(1,
+               "cycle %0d: report %s %h syndrome %h sc %0d entry %0d, expected %s %h syndrome %h entry %0d",
+               cyc, err_report.kind.name(), err_report.dram, err_report.syndrome, err_report.sc,
+               err_report.entry, want.kind.name(), want.dram, want.syndrome, report_slot);
       end
       if (want.kind == ERR_CE) n_ce++;
       else n_ue++;
@@ -636,6 +640,8 @@ module tb_epm_datapath;
     end
     if (r_kind[slot] == READ_DRAM) rd_inflight[r_line[slot]]--;
     r_busy[slot] = 1'b0;
+    report_due   = (r_kind[slot] == READ_DRAM) && r_exp_error[slot];
+    report_slot  = slot;
   endtask
 
   // ==========================================================================
@@ -921,6 +927,7 @@ module tb_epm_datapath;
       check_outputs();
     end
     line_ready = rng.chance(current.ready_pct) || phase == 0;
+    report_due = 1'b0;
     if (!reset_now && rst_n) begin
       latency_watch();
       if (line_valid && line_ready) take_line();

@@ -14,14 +14,19 @@ module tb_epm_scrub;
   // ==========================================================================
 
   localparam int HALF_PERIOD = 834;
-  localparam int NREPORTS = 14;
-  localparam int DP_REPORTS = SUBCHANNELS;
-  localparam longint CYCLE_LIMIT = 200000;
+  localparam int NREPORTS = 10;
+  localparam int SOURCES = SUBCHANNELS + NREPORTS;
+  localparam int COUNTERS = 6;
+  localparam longint CYCLE_LIMIT = 400000;
   localparam int COUNT_MAX = (1 << ERR_COUNT_W) - 1;
   localparam int COUNT_LAG = 2;
   localparam int EVENT_LAG = 1;
   localparam int HISTORY = 4;
   localparam int INTERVALS[5] = '{7, 40, 1, 0, 23};
+
+  // Device line address fields of the walk
+  localparam int REGION_LINES = 1024;
+  localparam int LINE_W = 31;
 
   // ==========================================================================
   // Random source
@@ -67,83 +72,112 @@ module tb_epm_scrub;
     $fatal(1, "tb_epm_scrub: watchdog expired after %0d cycles", CYCLE_LIMIT);
   end
 
-  epm_scrub_cfg_t                 cfg;
-  logic                           scrub_valid;
-  epm_dec_req_t                   scrub_req;
-  epm_line_t                      scrub_data;
-  logic                           scrub_ready;
-  epm_scrub_line_t                scrub_line;
-  epm_err_report_t [NREPORTS-1:0] reports;
-  logic                           protocol_err;
-  logic            [         4:0] count_clear;
-  epm_err_counts_t                counts;
-  epm_err_report_t                first;
-  logic            [   IRQ_W-1:0] irq_events;
+  epm_scrub_cfg_t                    cfg;
+  epm_extent_id_t                    query_extent;
+  logic            [   REGION_W-1:0] query_region;
+  epm_ext_state_e                    query_state;
+  logic                              query_cleared;
+  logic                              scrub_valid;
+  epm_dec_req_t                      scrub_req;
+  epm_line_t                         scrub_data;
+  logic                              scrub_ready;
+  epm_scrub_line_t                   scrub_line;
+  epm_err_report_t [SUBCHANNELS-1:0] ecc_reports;
+  epm_err_report_t [   NREPORTS-1:0] reports;
+  logic                              protocol_err;
+  logic            [ERR_CLEAR_W-1:0] count_clear;
+  epm_err_counts_t                   counts;
+  epm_err_report_t                   first;
+  logic            [      IRQ_W-1:0] irq_events;
 
   epm_scrub #(
       .NREPORTS(NREPORTS)
   ) u_scrub (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_cfg         (cfg),
-      .o_scrub_valid (scrub_valid),
-      .o_scrub_req   (scrub_req),
-      .o_scrub_data  (scrub_data),
-      .i_scrub_ready (scrub_ready),
-      .i_scrub_line  (scrub_line),
-      .i_report      (reports),
-      .i_protocol_err(protocol_err),
-      .i_count_clear (count_clear),
-      .o_counts      (counts),
-      .o_first       (first),
-      .o_irq_events  (irq_events)
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_cfg          (cfg),
+      .o_query_extent (query_extent),
+      .o_query_region (query_region),
+      .i_query_state  (query_state),
+      .i_query_cleared(query_cleared),
+      .o_scrub_valid  (scrub_valid),
+      .o_scrub_req    (scrub_req),
+      .o_scrub_data   (scrub_data),
+      .i_scrub_ready  (scrub_ready),
+      .i_scrub_line   (scrub_line),
+      .i_ecc_report   (ecc_reports),
+      .i_report       (reports),
+      .i_protocol_err (protocol_err),
+      .i_count_clear  (count_clear),
+      .o_counts       (counts),
+      .o_first        (first),
+      .o_irq_events   (irq_events)
   );
 
   // ==========================================================================
-  // Reference address map
+  // Reference address map and pool
   // ==========================================================================
 
-  // The n-th line of the walk: column fastest, then row, bank, bank group,
-  // rank and subchannel
   typedef struct packed {
     logic [SC_W-1:0] sc;
     epm_dram_addr_t  dram;
   } walk_line_t;
 
-  function automatic walk_line_t walk_line(input longint n);
-    walk_line_t line;
-    line.dram.col  = COL_W'(n % 64);
-    line.dram.row  = ROW_W'((n / 64) % (64'd1 << 17));
-    line.dram.bank = BANK_W'((n >> 23) % 4);
-    line.dram.bg   = BG_W'((n >> 25) % 8);
-    line.dram.rank = 1'((n >> 28) % 2);
-    line.sc        = SC_W'((n >> 29) % 4);
-    return line;
-  endfunction
-
-  // Device byte address of a DRAM line, by inverting the interleave and hash
-  function automatic logic [36:0] device_address(input walk_line_t line);
+  // DRAM fields of a device line, from the device address map
+  function automatic walk_line_t dram_fields(input longint line);
     logic [36:0] address;
-    address        = '0;
-    address[36:20] = line.dram.row;
-    address[19]    = line.dram.rank;
-    address[18:16] = line.dram.bg ^ line.dram.row[4:2];
-    address[15:14] = line.dram.bank ^ line.dram.row[1:0];
-    address[13:10] = line.dram.col[5:2];
-    address[9:8]   = line.sc;
-    address[7:6]   = line.dram.col[1:0];
-    return address;
+    walk_line_t  fields;
+    address        = 37'(line) << 6;
+    fields.dram.col  = {address[13:10], address[7:6]};
+    fields.dram.bank = address[15:14] ^ address[21:20];
+    fields.dram.bg   = address[18:16] ^ address[24:22];
+    fields.dram.rank = address[19];
+    fields.dram.row  = address[36:20];
+    fields.sc        = address[9:8];
+    return fields;
   endfunction
 
-  // The forward map, used to check the inverse above
-  function automatic walk_line_t dram_fields(input logic [36:0] address);
-    walk_line_t line;
-    line.dram.col  = {address[13:10], address[7:6]};
-    line.dram.bank = address[15:14] ^ address[21:20];
-    line.dram.bg   = address[18:16] ^ address[24:22];
-    line.dram.rank = address[19];
-    line.dram.row  = address[36:20];
-    line.sc        = address[9:8];
+  function automatic int extent_of(input longint line);
+    return int'((line >> 22) % EXTENTS);
+  endfunction
+
+  function automatic int region_of(input longint line);
+    return int'((line >> 10) % REGIONS);
+  endfunction
+
+  // Pool: each extent's state, and for a Clearing extent a cleared prefix
+  // of regions plus a scattered set of demanded ones
+  epm_ext_state_e ext_state[EXTENTS];
+  int             ext_front[EXTENTS];
+  int             ext_salt [EXTENTS];
+  longint         pool_changed;
+
+  function automatic bit region_cleared(input int extent, input int region);
+    return region < ext_front[extent] || ((region * 37 + ext_salt[extent]) % 11) == 0;
+  endfunction
+
+  function automatic bit line_owned(input longint line);
+    int extent;
+    extent = extent_of(line);
+    return ext_state[extent] == EXT_ACTIVE ||
+        (ext_state[extent] == EXT_CLEARING && region_cleared(extent, region_of(line)));
+  endfunction
+
+  // First owned line at or after a line, and the lookups skipped on the way
+  function automatic longint next_owned(input longint from, output int skips);
+    longint line;
+    line  = from % (64'd1 << LINE_W);
+    skips = 0;
+    while (!line_owned(line)) begin
+      if (ext_state[extent_of(line)] == EXT_CLEARING) begin
+        line = ((line >> 10) + 1) << 10;
+      end else begin
+        line = ((line >> 22) + 1) << 22;
+      end
+      line = line % (64'd1 << LINE_W);
+      skips++;
+      if (skips > EXTENTS * REGIONS) $fatal(1, "reference pool has no owned line");
+    end
     return line;
   endfunction
 
@@ -160,35 +194,45 @@ module tb_epm_scrub;
   // Error log model and its states after each past cycle, newest first. A
   // report is seen on the interrupt events and the capture one cycle later
   // and in the counters two cycles later.
-  int model_count[4];
+  int model_count[COUNTERS];
   bit model_armed;
   epm_err_report_t model_first;
   logic [IRQ_W-1:0] model_irq;
-  int count_history[HISTORY][4];
+  int count_history[HISTORY][COUNTERS];
   epm_err_report_t first_history[HISTORY];
   logic [IRQ_W-1:0] irq_history[HISTORY];
   int history_valid;
+  logic [SUBCHANNELS-1:0] scrub_taken;
+
+  // Query answer model, one cycle behind the query
+  epm_ext_state_e answer_state;
+  logic answer_cleared;
 
   // Walker model
-  longint walk_index;
+  longint walk_from;
+  bit walk_exact;
   bit read_open;
+  longint open_index;
   walk_line_t open_line;
   longint line_due;
   bit expect_write;
   walk_line_t write_line;
   epm_line_t write_data;
-  longint read_start;
-  longint last_read_start;
+  longint last_launch;
   longint last_idle;
-  bit request_seen;
   epm_dec_req_t request_prev;
   epm_line_t data_prev;
   bit valid_prev;
   logic scrub_ready_prev;
   longint disabled_since;
+  longint interval_since;
+  int release_pct;
 
   // Statistics
   longint n_reads;
+  longint n_exact_reads;
+  longint n_skipped;
+  longint n_region_skips;
   longint n_write_backs;
   longint n_dropped;
   longint n_exact_gaps;
@@ -199,23 +243,51 @@ module tb_epm_scrub;
   longint n_resets;
   longint n_multi;
   longint n_first_cycle;
+  longint n_pool_changes;
 
   // ==========================================================================
   // Stimulus helpers
   // ==========================================================================
 
-  function automatic epm_err_report_t random_report(input int index);
+  function automatic epm_err_report_t random_report(input bit ecc);
     epm_err_report_t report;
     report.valid    = 1'b1;
-    report.kind     = epm_err_kind_e'(rng.below(4));
+    report.kind     = ecc ? (rng.chance(50) ? ERR_CE : ERR_UE) :
+        (rng.chance(50) ? ERR_ACCESS : ERR_MALFORMED);
     report.scrub    = rng.chance(10);
     report.sc       = SC_W'(rng.below(4));
     report.dram     = epm_dram_addr_t'({rng.next(), rng.next()});
     report.syndrome = SYND_W'(rng.next());
+    report.entry    = ENTRY_W'(rng.next());
     report.host     = HOST_ID_W'(rng.next());
     report.haddr    = HADDR_W'({rng.next(), rng.next()});
-    if (index >= DP_REPORTS) report.kind = rng.chance(50) ? ERR_ACCESS : ERR_MALFORMED;
     return report;
+  endfunction
+
+  // Release, reassign or clear further the extent being walked, and keep an
+  // Active extent somewhere so that the walk always finds a line
+  function automatic void change_pool(input int extent);
+    int other;
+    case (rng.below(4))
+      0: ext_state[extent] = EXT_FREE;
+      1: ext_state[extent] = EXT_DRAINING;
+      2: begin
+        ext_state[extent] = EXT_CLEARING;
+        ext_front[extent] = 0;
+        ext_salt[extent]  = int'(rng.below(11));
+      end
+      default: begin
+        if (ext_state[extent] == EXT_CLEARING) ext_front[extent] += int'(rng.below(3));
+        else ext_state[extent] = EXT_FREE;
+      end
+    endcase
+    other = int'(rng.below(EXTENTS));
+    if (ext_state[other] != EXT_CLEARING) ext_state[other] = rng.chance(60) ? EXT_ACTIVE :
+        EXT_CLEARING;
+    ext_front[other] = int'(rng.below(3));
+    ext_salt[other]  = int'(rng.below(11));
+    pool_changed     = cyc;
+    n_pool_changes++;
   endfunction
 
   // ==========================================================================
@@ -223,16 +295,11 @@ module tb_epm_scrub;
   // ==========================================================================
 
   task automatic check_log();
-    if (history_valid >= COUNT_LAG) begin
-      if (int'(counts.ce) != count_history[COUNT_LAG-1][ERR_CE] ||
-          int'(counts.ue) != count_history[COUNT_LAG-1][ERR_UE] ||
-          int'(counts.access) != count_history[COUNT_LAG-1][ERR_ACCESS] ||
-          int'(counts.malformed) != count_history[COUNT_LAG-1][ERR_MALFORMED]) begin
-        $fatal(1, "cycle %0d: counts %0d %0d %0d %0d, expected %0d %0d %0d %0d", cyc, counts.ce,
-               counts.ue, counts.access, counts.malformed, count_history[COUNT_LAG-1][0],
-               count_history[COUNT_LAG-1][1], count_history[COUNT_LAG-1][2],
-               count_history[COUNT_LAG-1][3]);
-      end
+    int seen[COUNTERS];
+    seen = '{int'(counts.ce), int'(counts.ue), int'(counts.access), int'(counts.malformed),
+             int'(counts.scrub_ce), int'(counts.scrub_ue)};
+    if (history_valid >= COUNT_LAG && seen != count_history[COUNT_LAG-1]) begin
+      $fatal(1, "cycle %0d: counts %p, expected %p", cyc, seen, count_history[COUNT_LAG-1]);
     end
     if (history_valid >= EVENT_LAG) begin
       if (first !== first_history[EVENT_LAG-1]) begin
@@ -247,6 +314,11 @@ module tb_epm_scrub;
 
   // Request seen this cycle, against the walker model
   task automatic check_request();
+    longint     want;
+    longint     launch;
+    longint     earliest;
+    int         skips;
+    walk_line_t fields;
     if (valid_prev && !scrub_ready_prev) begin
       if (!scrub_valid || scrub_req !== request_prev ||
           (scrub_req.is_write && scrub_data !== data_prev)) begin
@@ -264,39 +336,53 @@ module tb_epm_scrub;
           scrub_req.dram != write_line.dram || scrub_data !== write_data) begin
         $fatal(1, "cycle %0d: expected the write-back of %h", cyc, write_line);
       end
+      return;
+    end
+    if (scrub_req.is_write) $fatal(1, "cycle %0d: scrub write without a corrected line", cyc);
+    if (valid_prev && !request_prev.is_write) return;
+
+    // A new scrub read
+    if (disabled_since >= 0 && cyc - disabled_since > 2) begin
+      $fatal(1, "cycle %0d: scrub read started while disabled", cyc);
+    end
+    want = next_owned(walk_from, skips);
+    if (walk_exact && pool_changed < cyc - 3 * (2 * skips + 3)) begin
+      fields = dram_fields(want);
+      if (scrub_req.sc != fields.sc || scrub_req.dram != fields.dram ||
+          int'(scrub_req.extent) != extent_of(want) ||
+          int'(scrub_req.region) != region_of(want)) begin
+        $fatal(1, "cycle %0d: scrub read %h extent %0d region %0d, expected line %h", cyc,
+               {scrub_req.sc, scrub_req.dram}, scrub_req.extent, scrub_req.region, want);
+      end
+      n_exact_reads++;
+      n_skipped += skips;
+      if (skips > 0 && ext_state[extent_of(want)] == EXT_CLEARING) n_region_skips++;
+
+      // Each lookup takes two cycles and a read is presented three cycles
+      // after the walker starts looking
+      launch = cyc - 3 - 2 * skips;
+      if (last_launch > interval_since) begin
+        earliest = last_launch + ((cfg.interval == 0) ? 1 : longint'(cfg.interval));
+        if (last_idle + 1 > earliest) earliest = last_idle + 1;
+        if (launch != earliest) begin
+          $fatal(1, "cycle %0d: scrub read started looking at %0d, expected %0d (interval %0d)",
+                 cyc, launch, earliest, cfg.interval);
+        end
+        if (last_idle + 1 < earliest) n_exact_gaps++;
+      end
+      last_launch = launch;
     end else begin
-      walk_line_t want;
-      logic [36:0] address;
-      want    = walk_line(walk_index);
-      address = device_address(want);
-      if (dram_fields(address) != want) $fatal(1, "reference address map does not invert");
-      if (scrub_req.is_write || scrub_req.sc != want.sc || scrub_req.dram != want.dram ||
-          scrub_req.extent != address[36:28] || scrub_req.region != address[27:16]) begin
-        $fatal(1, "cycle %0d: scrub read %0d is %h extent %0d region %0d, expected %h", cyc,
-               walk_index, {scrub_req.sc, scrub_req.dram}, scrub_req.extent, scrub_req.region,
-               want);
+      longint line;
+      line = (longint'(scrub_req.extent) << 22) | (longint'(scrub_req.region) << 10);
+      fields = dram_fields(line);
+      if (scrub_req.dram.rank != fields.dram.rank || scrub_req.dram.row != fields.dram.row) begin
+        $fatal(1, "cycle %0d: scrub read fields disagree with its extent and region", cyc);
       end
-      if (!valid_prev || request_prev.is_write) begin
-        read_start = cyc;
-        if (disabled_since >= 0 && cyc - disabled_since > 2) begin
-          $fatal(1, "cycle %0d: scrub read started while disabled", cyc);
-        end
-        if (last_read_start >= 0) begin
-          if (cyc - last_read_start < longint'(cfg.interval)) begin
-            $fatal(1, "cycle %0d: scrub reads %0d cycles apart, interval %0d", cyc,
-                   cyc - last_read_start, cfg.interval);
-          end
-          if (last_idle >= 0 && last_idle + 3 <= last_read_start + longint'(cfg.interval)) begin
-            if (cyc - last_read_start != longint'(cfg.interval)) begin
-              $fatal(1,
-                     "cycle %0d: scrub reads %0d cycles apart after an early finish, interval %0d",
-                     cyc, cyc - last_read_start, cfg.interval);
-            end
-            n_exact_gaps++;
-          end
-        end
-        last_read_start = cyc;
+      if (pool_changed < cyc - 3 && !line_owned(line)) begin
+        $fatal(1, "cycle %0d: scrub read of extent %0d region %0d, which has no owner", cyc,
+               scrub_req.extent, scrub_req.region);
       end
+      last_launch = -1;
     end
   endtask
 
@@ -311,15 +397,26 @@ module tb_epm_scrub;
   int return_max;
 
   task automatic cycle_step(input bit reset_now);
-    epm_err_report_t [NREPORTS-1:0] marked;
-    int                             hits   [4];
-    bit                             found;
-    int                             pick;
+    epm_err_report_t [SOURCES-1:0] marked;
+    int                            hits   [COUNTERS];
+    bit                            found;
+    int                            pick;
 
     // Outputs of this cycle
     if (rst_n) begin
       check_log();
       check_request();
+    end
+
+    // Ownership answer to last cycle's query, then the query of this one
+    query_state    = answer_state;
+    query_cleared  = answer_cleared;
+    answer_state   = ext_state[query_extent];
+    answer_cleared = ext_state[query_extent] == EXT_CLEARING &&
+        region_cleared(int'(query_extent), int'(query_region));
+    if (!rst_n) begin
+      answer_state   = EXT_FREE;
+      answer_cleared = 1'b0;
     end
 
     // Handshake and line return of this cycle
@@ -335,49 +432,50 @@ module tb_epm_scrub;
       for (int k = 0; k < LINE_BITS / 32; k++) scrub_line.data[k*32+:32] = rng.next();
     end
 
-    // Reports, with some on the line of the open scrub read
+    // Reports, with one on the subchannel of the scrub line that just left
+    ecc_reports  = '0;
     reports      = '0;
     protocol_err = rng.chance(3);
     count_clear  = '0;
-    for (int i = 0; i < NREPORTS; i++) begin
+    for (int i = 0; i < SOURCES; i++) begin
+      epm_err_report_t report;
+      report = '0;
       if (burst_kind >= 0) begin
-        if (i < DP_REPORTS || burst_kind >= 2) begin
-          reports[i]      = random_report(i);
-          reports[i].kind = epm_err_kind_e'(burst_kind);
+        if ((i < SUBCHANNELS) == (burst_kind < 2)) begin
+          report      = random_report(i < SUBCHANNELS);
+          report.kind = epm_err_kind_e'(burst_kind);
         end
-      end else if (rng.chance(report_pct)) begin
-        reports[i] = random_report(i);
-        if (i < DP_REPORTS && (read_open || scrub_line.valid) && rng.chance(40)) begin
-          reports[i].sc   = open_line.sc;
-          reports[i].dram = open_line.dram;
-          reports[i].kind = rng.chance(50) ? ERR_CE : ERR_UE;
-        end
+      end else if (rng.chance(report_pct) ||
+                   (i < SUBCHANNELS && scrub_taken[i] && rng.chance(60))) begin
+        report = random_report(i < SUBCHANNELS);
       end
+      if (i < SUBCHANNELS) ecc_reports[i] = report;
+      else reports[i-SUBCHANNELS] = report;
     end
-    for (int k = 0; k < 5; k++) count_clear[k] = rng.chance(clear_pct);
-    if (!rst_n && !reset_now && reports != '0) n_first_cycle++;
+    for (int k = 0; k < ERR_CLEAR_W; k++) count_clear[k] = rng.chance(clear_pct);
+    if (!rst_n && !reset_now && (reports != '0 || ecc_reports != '0)) n_first_cycle++;
 
     // Error log model, for this cycle's inputs
-    marked = reports;
-    for (int k = 0; k < 4; k++) hits[k] = 0;
+    marked = {reports, ecc_reports};
+    for (int k = 0; k < COUNTERS; k++) hits[k] = 0;
     found = 1'b0;
     pick  = 0;
-    for (int i = 0; i < NREPORTS; i++) begin
-      if (reports[i].valid) begin
-        hits[reports[i].kind]++;
-        if (read_open && (reports[i].kind == ERR_CE || reports[i].kind == ERR_UE) &&
-            reports[i].sc == open_line.sc && reports[i].dram == open_line.dram) begin
-          marked[i].scrub = 1'b1;
+    for (int i = 0; i < SOURCES; i++) begin
+      if (i < SUBCHANNELS) marked[i].scrub = rst_n && scrub_taken[i];
+      if (marked[i].valid) begin
+        hits[marked[i].kind]++;
+        if (marked[i].scrub && i < SUBCHANNELS) begin
+          hits[(marked[i].kind == ERR_CE) ? 4 : 5]++;
         end
-        if (!found && reports[i].kind != ERR_MALFORMED) begin
+        if (!found && marked[i].kind != ERR_MALFORMED) begin
           found = 1'b1;
           pick  = i;
         end
       end
     end
     if (hits[0] + hits[1] + hits[2] + hits[3] > 1) n_multi++;
-    for (int k = 0; k < 4; k++) begin
-      if (count_clear[k]) begin
+    for (int k = 0; k < COUNTERS; k++) begin
+      if (count_clear[(k >= 4) ? 5 : k]) begin
         model_count[k] = hits[k];
         n_clears++;
       end else begin
@@ -392,7 +490,7 @@ module tb_epm_scrub;
       model_first = marked[pick];
       model_armed = 1'b0;
       n_captures++;
-      if (marked[pick].scrub && !reports[pick].scrub) n_scrub_marks++;
+      if (marked[pick].scrub) n_scrub_marks++;
     end else if (count_clear[4]) begin
       model_first = '0;
       model_armed = 1'b1;
@@ -403,6 +501,8 @@ module tb_epm_scrub;
     model_irq[IRQ_ACCESS]   = hits[ERR_ACCESS] > 0;
     model_irq[IRQ_MALFORM]  = hits[ERR_MALFORMED] > 0;
     model_irq[IRQ_PROTOCOL] = protocol_err;
+    scrub_taken             = '0;
+    if (scrub_line.valid) scrub_taken[scrub_line.sc] = 1'b1;
 
     // Walker model, for this cycle's handshake and line
     if (rst_n && scrub_valid && scrub_ready) begin
@@ -411,11 +511,23 @@ module tb_epm_scrub;
         last_idle    = cyc;
         n_write_backs++;
       end else begin
-        read_open = 1'b1;
-        open_line = walk_line(walk_index);
-        line_due  = cyc + 1 + longint'(rng.below(return_max));
-        walk_index++;
+        longint line;
+        line       = (longint'(scrub_req.extent) << 22) | (longint'(scrub_req.region) << 10);
+        read_open  = 1'b1;
+        open_line  = '{sc: scrub_req.sc, dram: scrub_req.dram};
+        line_due   = cyc + 1 + longint'(rng.below(return_max));
         n_reads++;
+
+        // The line within its region comes from the column and subchannel
+        for (int l = 0; l < REGION_LINES; l++) begin
+          if (dram_fields(line | l) == open_line) begin
+            open_index = line | l;
+            break;
+          end
+        end
+        walk_from  = open_index + 1;
+        walk_exact = 1'b1;
+        if (rng.chance(release_pct)) change_pool(extent_of(open_index));
       end
     end else if (scrub_line.valid) begin
       read_open = 1'b0;
@@ -451,17 +563,21 @@ module tb_epm_scrub;
   endtask
 
   function automatic void model_reset();
-    for (int k = 0; k < 4; k++) model_count[k] = 0;
-    model_armed     = 1'b1;
-    model_first     = '0;
-    model_irq       = '0;
-    history_valid   = 0;
-    walk_index      = 0;
-    read_open       = 1'b0;
-    expect_write    = 1'b0;
-    last_read_start = -1;
-    last_idle       = -1;
-    valid_prev      = 1'b0;
+    for (int k = 0; k < COUNTERS; k++) model_count[k] = 0;
+    model_armed    = 1'b1;
+    model_first    = '0;
+    model_irq      = '0;
+    history_valid  = 0;
+    scrub_taken    = '0;
+    answer_state   = EXT_FREE;
+    answer_cleared = 1'b0;
+    walk_from      = 0;
+    walk_exact     = 1'b1;
+    read_open      = 1'b0;
+    expect_write   = 1'b0;
+    last_launch    = -1;
+    last_idle      = -1;
+    valid_prev     = 1'b0;
   endfunction
 
   task automatic run_cycles(input int cycles, input int reset_at);
@@ -482,6 +598,21 @@ module tb_epm_scrub;
     if (!$value$plusargs("seed=%d", seed)) seed = 32'd4242;
     rng              = new(seed);
 
+    // Extents 0 to 2 Free, 3 Draining, 4 Clearing, 6 Active, the rest Free
+    foreach (ext_state[e]) begin
+      ext_state[e] = EXT_FREE;
+      ext_front[e] = 0;
+      ext_salt[e]  = 0;
+    end
+    ext_state[3]     = EXT_DRAINING;
+    ext_state[4]     = EXT_CLEARING;
+    ext_front[4]     = 1;
+    ext_salt[4]      = 5;
+    ext_state[6]     = EXT_ACTIVE;
+    ext_state[300]   = EXT_ACTIVE;
+    pool_changed     = -100;
+    release_pct      = 6;
+
     posedges         = 0;
     cyc              = 0;
     rst_n            = 1'b0;
@@ -489,19 +620,23 @@ module tb_epm_scrub;
     scrub_ready      = 1'b0;
     scrub_ready_prev = 1'b0;
     scrub_line       = '0;
+    ecc_reports      = '0;
     reports          = '0;
     protocol_err     = 1'b0;
     count_clear      = '0;
     disabled_since   = -1;
+    interval_since   = 0;
+    query_state      = EXT_FREE;
+    query_cleared    = 1'b0;
     model_reset();
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
     // Error log alone, mixed kinds, clears and re-arms
-    clear_pct = 3;
+    clear_pct  = 3;
     report_pct = 20;
     burst_kind = -1;
-    ready_pct = 80;
+    ready_pct  = 80;
     return_max = 12;
     run_cycles(4000, -1);
 
@@ -512,47 +647,49 @@ module tb_epm_scrub;
       run_cycles(COUNT_MAX / 3, -1);
       burst_kind = -1;
       run_cycles(20, -1);
-      if (int'(counts[ERR_COUNT_W*(3-kind)+:ERR_COUNT_W]) != COUNT_MAX) begin
-        $fatal(1, "counter of kind %0d did not saturate: %h", kind, counts);
-      end
+    end
+    if (counts.ce != '1 || counts.ue != '1 || counts.access != '1 || counts.malformed != '1) begin
+      $fatal(1, "a counter did not saturate: %h", counts);
     end
     clear_pct = 3;
     run_cycles(200, -1);
 
-    // Walker at several intervals, with reports on the scrubbed line
+    // Walker at several intervals over a changing pool, with scrub detections
     cfg.enable = 1'b1;
     for (int i = 0; i < 5; i++) begin
-      cfg.interval    = 24'(INTERVALS[i]);
-      last_read_start = -1;
-      last_idle       = -1;
-      return_max      = (INTERVALS[i] > 12) ? 8 : 20;
-      run_cycles(6000, (i == 2) ? 3000 : -1);
+      cfg.interval   = 24'(INTERVALS[i]);
+      interval_since = cyc;
+      return_max   = (INTERVALS[i] > 12) ? 8 : 20;
+      run_cycles(12000, (i == 2) ? 3000 : -1);
     end
 
     // Disable in mid-walk: no read starts after the open one ends
-    cfg.interval = 24'd5;
-    last_read_start = -1;
+    cfg.interval   = 24'd5;
+    interval_since = cyc;
     run_cycles(500, -1);
     cfg.enable     = 1'b0;
     disabled_since = cyc;
     run_cycles(500, -1);
     if (scrub_valid || read_open || expect_write) $fatal(1, "walker still busy while disabled");
-    cfg.enable      = 1'b1;
-    disabled_since  = -1;
-    last_read_start = -1;
+    cfg.enable     = 1'b1;
+    disabled_since = -1;
+    interval_since = cyc;
     run_cycles(500, -1);
 
     // Reset with a report in the first cycle after it
     report_pct = 60;
     run_cycles(300, 100);
 
-    $display("%0d scrub reads, %0d write-backs, %0d corrected lines dropped, %0d exact gaps",
-             n_reads, n_write_backs, n_dropped, n_exact_gaps);
-    $display("%0d captures (%0d marked as scrub), %0d saturated adds, %0d clears, %0d resets",
+    $display("%0d scrub reads (%0d checked exactly, %0d lookups skipped, %0d region skips)",
+             n_reads, n_exact_reads, n_skipped, n_region_skips);
+    $display("%0d write-backs, %0d corrected lines dropped, %0d exact gaps, %0d pool changes",
+             n_write_backs, n_dropped, n_exact_gaps, n_pool_changes);
+    $display("%0d captures (%0d of scrub detections), %0d saturated adds, %0d clears, %0d resets",
              n_captures, n_scrub_marks, n_saturated, n_clears, n_resets);
-    if (n_reads < 100 || n_write_backs == 0 || n_dropped == 0 || n_exact_gaps == 0 ||
-        n_scrub_marks == 0 || n_saturated == 0 || n_clears == 0 || n_resets == 0 || n_multi == 0 ||
-        n_first_cycle == 0) begin
+    if (n_reads < 500 || n_exact_reads < 400 || n_skipped < 100 || n_region_skips == 0 ||
+        n_write_backs == 0 || n_dropped == 0 || n_exact_gaps == 0 || n_scrub_marks == 0 ||
+        n_saturated == 0 || n_clears == 0 || n_resets == 0 || n_multi == 0 ||
+        n_first_cycle == 0 || n_pool_changes < 10) begin
       $fatal(1, "stimulus missed a case");
     end
     $display("TEST PASSED");

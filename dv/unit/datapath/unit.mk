@@ -15,5 +15,5 @@ datapath_SRCS  := $(DATAPATH_RTL) dv/ddr5/epm_ddr5_ref_cfg.sv dv/ddr5/epm_ddr5_m
 
 UNIT_TESTS += scrub
 scrub_TOP   := tb_epm_scrub
-scrub_SRCS  := rtl/pkg/epm_pkg.sv rtl/common/epm_pick_first.sv rtl/scrub/epm_scrub.sv \
-              dv/unit/datapath/tb_epm_scrub.sv
+scrub_SRCS  := rtl/pkg/epm_pkg.sv rtl/decode/epm_decode_pkg.sv rtl/common/epm_pick_first.sv \
+              rtl/decode/epm_dram_map.sv rtl/scrub/epm_scrub.sv dv/unit/datapath/tb_epm_scrub.sv

@@ -47,6 +47,10 @@ module tb_epm_extent_mgr
   logic                                 clr_ready;
   logic                                 clr_admitted;
   epm_region_evt_t                      demand;
+  epm_extent_id_t                       query_extent = '0;
+  logic               [   REGION_W-1:0] query_region = '0;
+  epm_ext_state_e                       query_state;
+  logic                                 query_cleared;
 
   epm_extent_mgr #(
       .CLEAR_REGIONS(CLEAR_REGIONS)
@@ -71,8 +75,39 @@ module tb_epm_extent_mgr
       .o_clr_demand     (clr_demand),
       .i_clr_ready      (clr_ready),
       .i_clr_admitted   (clr_admitted),
-      .i_demand         (demand)
+      .i_demand         (demand),
+      .i_query_extent   (query_extent),
+      .i_query_region   (query_region),
+      .o_query_state    (query_state),
+      .o_query_cleared  (query_cleared)
   );
+
+  // ---- Scrub query ----
+  // A new query every cycle, whose answer must match the table and clear
+  // maps seen when it was asked
+  epm_ext_state_e                query_state_want = EXT_FREE;
+  logic                          query_cleared_want = 1'b0;
+  bit                            query_armed = 1'b0;
+
+  always @(negedge clk) begin
+    if (query_armed && rst_n &&
+        (query_state != query_state_want || query_cleared != query_cleared_want)) begin
+      $fatal(1, "scrub query of extent %0d region %0d: %s %0d, expected %s %0d", query_extent,
+             query_region, query_state.name(), query_cleared, query_state_want.name(),
+             query_cleared_want);
+    end
+    query_extent       = epm_extent_id_t'(EXTENT_POOL[$urandom_range(0, POOL-1)]);
+    query_region       = REGION_W'($urandom_range(0, CLEAR_REGIONS - 1));
+    query_state_want   = extents[query_extent].state;
+    query_cleared_want = 1'b0;
+    for (int slot = 0; slot < CLEAR_SLOTS; slot++) begin
+      if (clear_active[slot] && clear_extent[slot] == query_extent &&
+          clear_map[slot][query_region]) begin
+        query_cleared_want = 1'b1;
+      end
+    end
+    query_armed = rst_n;
+  end
 
   // ---- Reference model ----
   // Extent table as the commands and the observed clears leave it

@@ -56,6 +56,7 @@ module tb_epm_reg_header;
     compare("ERR_ACCESS", REG_ERR_ACCESS);
     compare("ERR_MALFORM", REG_ERR_MALFORM);
     compare("ERR_CLEAR", REG_ERR_CLEAR);
+    compare("ERR_SCRUB", REG_ERR_SCRUB);
     compare("FIRST_INFO", REG_FIRST_INFO);
     compare("FIRST_RC", REG_FIRST_RC);
     compare("FIRST_HA_LO", REG_FIRST_HA_LO);

@@ -42,7 +42,7 @@ module tb_epm_regs;
   epm_fw_cmd_t                          fw_cmd;
   logic [SUBCHANNELS-1:0][4:0]          fw_count;
   logic             [SUBCHANNELS-1:0]   fw_idle;
-  logic             [4:0]               count_clear;
+  logic             [ERR_CLEAR_W-1:0]   count_clear;
   epm_err_counts_t                      counts;
   epm_err_report_t                      first;
   logic             [IRQ_W-1:0]         irq_events;
@@ -101,6 +101,9 @@ module tb_epm_regs;
   always #833 clk = ~clk;
 
   always @(posedge clk) if (ext_cmd_valid) ext_pulses++;
+
+  int clear_pulses = 0;
+  always @(posedge clk) if (count_clear == '1) clear_pulses++;
 
   // ---- Watchdog ----
   initial begin
@@ -306,6 +309,34 @@ module tb_epm_regs;
     wr(16'h0540, 32'h20);
     repeat (2) @(posedge clk);
     check(!irq, "IRQ still raised");
+
+    // ---- Error log ----
+    counts <= '{ce: 16'h1234, ue: 16'h0002, access: 16'h0003, malformed: 16'h0004,
+                scrub_ce: 16'h0105, scrub_ue: 16'hFFFF};
+    first.valid    <= 1'b1;
+    first.kind     <= ERR_UE;
+    first.scrub    <= 1'b1;
+    first.sc       <= 2'd2;
+    first.dram     <= '{rank: 1'b1, bg: 3'd5, bank: 2'd3, row: 17'h1ABCD, col: 6'h2A};
+    first.syndrome <= 8'hC3;
+    first.entry    <= 5'h15;
+    first.host     <= 4'd9;
+    first.haddr    <= 42'h2AB_CDEF_0123;
+    @(posedge clk);
+    expect_rd(16'h0510, 32'h1234, "ERR_CE");
+    expect_rd(16'h0514, 32'h0002, "ERR_UE");
+    expect_rd(16'h0518, 32'h0003, "ERR_ACCESS");
+    expect_rd(16'h051C, 32'h0004, "ERR_MALFORM");
+    expect_rd(16'h0524, 32'hFFFF_0105, "ERR_SCRUB");
+    expect_rd(16'h0530, {8'hC3, 4'd0, 4'd9, 2'd0, 2'd3, 1'b0, 3'd5, 1'b0, 1'b1, 2'd2, 1'b1,
+                         2'd1, 1'b1}, "FIRST_INFO");
+    expect_rd(16'h0534, {2'd0, 6'h2A, 2'd0, 5'h15, 17'h1ABCD}, "FIRST_RC");
+    expect_rd(16'h0538, 32'hCDEF_0123, "FIRST_HA_LO");
+    expect_rd(16'h053C, 32'h0000_02AB, "FIRST_HA_HI");
+    wr(16'h0520, 32'hFFFF_FFFF);
+    repeat (2) @(posedge clk);
+    check(clear_pulses == 1, "ERR_CLEAR did not pulse every clear bit once");
+    expect_rd(16'h0520, 32'h0, "ERR_CLEAR reads zero");
 
     // ---- Extent command ----
     wr(16'h0400, {3'd0, 1'b1, 1'b0, 3'd1, 4'd0, 4'd5, 7'd0, 9'd300});

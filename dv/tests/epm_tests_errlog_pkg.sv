@@ -1,0 +1,395 @@
+// ============================================================================
+// epm_tests_errlog_pkg.sv  Top-level tests of scrub and error log
+// ============================================================================
+
+package epm_tests_errlog_pkg;
+
+  import epm_pkg::*;
+  import epm_reg_pkg::*;
+  import epm_tb_pkg::*;
+  import epm_pool_model_pkg::*;
+  import epm_scoreboard_pkg::*;
+  import epm_fw_cfg_pkg::*;
+  import epm_host_agent_pkg::*;
+  import epm_phy_monitor_pkg::*;
+  import epm_env_pkg::*;
+  import epm_test_base_pkg::*;
+
+  // ==========================================================================
+  // Shared helpers
+  // ==========================================================================
+
+  // Error masks planted with the back door. A check-bit flip leaves the data
+  // bits as written, so only the ECC outcome changes.
+  localparam epm_beat_t SINGLE_CHECK_BIT = 40'h08_0000_0000;
+  localparam epm_beat_t DOUBLE_CHECK_BIT = 40'h03_0000_0000;
+
+  localparam int FIRST_SCRUB = 3;
+  localparam int CLEAR_REARM = 4;
+
+  virtual class epm_errlog_test extends epm_test;
+    function new(input epm_env env);
+      super.new(env);
+    endfunction
+
+    task scrub_counts(output int ce, output int ue);
+      logic [31:0] data;
+      env.apb.read(REG_ERR_SCRUB, data);
+      ce = int'(data[15:0]);
+      ue = int'(data[31:16]);
+    endtask
+
+    task counter(input epm_apb_addr_t addr, output int count);
+      env.fw.read_counter(addr, count);
+    endtask
+
+    function epm_dline_t own_dline(input int host, input int region, input int line);
+      return dline_make(epm_extent_id_t'(own_extent(host)), own_line(region, line));
+    endfunction
+
+    function void plant(input epm_dline_t dline, input int beat, input epm_beat_t mask);
+      env.backdoor.flip(int'(dline_sc(dline)), dline_dram(dline), beat, mask);
+    endfunction
+
+    function epm_burst_t stored(input epm_dline_t dline);
+      return env.backdoor.peek(int'(dline_sc(dline)), dline_dram(dline));
+    endfunction
+
+    // Wait until a back-door burst is back to its clean value
+    task wait_repaired(input epm_dline_t dline, input epm_burst_t clean, input int timeout_cycles);
+      int waited;
+      waited = 0;
+      while (stored(dline) != clean) begin
+        env.wait_cycles(32);
+        waited += 32;
+        if (waited > timeout_cycles) begin
+          epm_log::error({"scrub write-back never repaired ", dline_text(dline)});
+          return;
+        end
+      end
+    endtask
+
+    // Bring the block up with the walker already running at an interval
+    task bring_up_scrubbing(input int interval);
+      env.power_on();
+      env.apb.write(REG_SCRUB_CTRL, {24'(interval), 7'h0, 1'b1});
+      env.configure();
+      env.wait_ports_ready();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // Host read and scrub read of one faulty line in flight together
+  // ==========================================================================
+
+  // The walker reads the lines of the first owned extent in order, one every
+  // INTERVAL cycles, so the time at which it reaches line k is known to a few
+  // cycles. Host reads of line k run through a window around that time while
+  // the capture is re-armed and read back continuously.
+  class epm_test_scrub_collide extends epm_errlog_test;
+    localparam int INTERVAL = 1500;
+    localparam int TRIALS = 4;
+    localparam int WINDOW_BEFORE = 200;
+    localparam int WINDOW_AFTER = 300;
+    localparam int OUTSTANDING = 3;
+
+    function new(input epm_env env);
+      super.new(env);
+    endfunction
+
+    virtual task run();
+      epm_host_req     writes     [TRIALS];
+      epm_dline_t      dlines     [TRIALS];
+      epm_burst_t      clean      [TRIALS];
+      longint unsigned enabled_at;
+      int              host;
+      int              base_ce;
+      int              base_ue;
+      int              base_scrub_ce;
+      int              base_scrub_ue;
+      use_queues();
+      env.bring_up();
+      host = mem(0);
+
+      // Region 0 of the host's extent is cleared by its first write, so the
+      // walker finds lines 0 upwards owned from the start
+      for (int k = 0; k < TRIALS; k++) begin
+        writes[k] = send(host, OPC_WRITE, CLASS_BW, own_line(0, k));
+        dlines[k] = own_dline(host, 0, k);
+      end
+      env.wait_quiet();
+      for (int k = 0; k < TRIALS; k++) begin
+        wait_landed(dlines[k], writes[k].data);
+        clean[k] = stored(dlines[k]);
+      end
+      if (own_extent(host) != 8) $fatal(1, "scrub_collide expects extents 0 to 7 to be free");
+
+      env.apb.write(REG_SCRUB_CTRL, {24'(INTERVAL), 7'h0, 1'b1});
+      enabled_at = env.core_cycles;
+
+      for (int k = 0; k < TRIALS; k++) begin
+        bit              uncorrectable;
+        longint unsigned due;
+        epm_host_req     reads        [$];
+        int              scrub_captures;
+        int              host_captures;
+        int              captures_seen;
+        realtime         detect_after;
+        realtime         detect_before;
+        bit              overlap;
+        int              ce;
+        int              ue;
+        int              scrub_ce;
+        int              scrub_ue;
+
+        // The first line also waits for the eight free extents to be skipped
+        uncorrectable = (k % 2) == 1;
+        due = enabled_at + longint'(INTERVAL) * (k + 1) + 3 + ((k == 0) ? 16 : 0);
+        while (env.core_cycles + WINDOW_BEFORE + 200 < due) env.wait_cycles(1);
+        counter(REG_ERR_CE, base_ce);
+        counter(REG_ERR_UE, base_ue);
+        scrub_counts(base_scrub_ce, base_scrub_ue);
+        if (uncorrectable) begin
+          plant(dlines[k], 5, DOUBLE_CHECK_BIT);
+          env.sb.poisoned[dlines[k]] = 1'b1;
+        end else begin
+          plant(dlines[k], 3, SINGLE_CHECK_BIT);
+        end
+        while (env.core_cycles + WINDOW_BEFORE < due) env.wait_cycles(1);
+
+        // Host reads and capture polling run side by side through the window
+        scrub_captures = 0;
+        host_captures  = 0;
+        captures_seen  = 0;
+        detect_after   = 0.0;
+        detect_before  = 0.0;
+        fork
+          begin
+            while (env.core_cycles < due + WINDOW_AFTER) begin
+              int open;
+              open = 0;
+              foreach (reads[index]) if (reads[index].port < 0 || req_item(reads[index]) != null) open++;
+              if (open < OUTSTANDING) reads.push_back(send(host, OPC_READ, CLASS_LAT, own_line(0, k)));
+              env.wait_cycles(2);
+            end
+          end
+          begin
+            realtime polled;
+            logic [31:0] info;
+            int now_ce;
+            int now_ue;
+            polled = $realtime;
+            while (env.core_cycles < due + WINDOW_AFTER) begin
+              env.apb.write(REG_ERR_CLEAR, 32'(1) << CLEAR_REARM);
+              env.apb.read(REG_FIRST_INFO, info);
+              if (info[0]) begin
+                captures_seen++;
+                if (info[FIRST_SCRUB]) scrub_captures++;
+                else host_captures++;
+              end
+              scrub_counts(now_ce, now_ue);
+              if (detect_before == 0.0 && (now_ce != base_scrub_ce || now_ue != base_scrub_ue)) begin
+                detect_after  = polled;
+                detect_before = $realtime;
+              end
+              polled = $realtime;
+            end
+          end
+        join
+        env.wait_quiet();
+
+        // The scrub detection fell inside the window of host reads
+        overlap = 1'b0;
+        foreach (reads[index]) begin
+          if (reads[index].port >= 0 && reads[index].sent < detect_before &&
+              answer_time(reads[index]) > detect_after) begin
+            overlap = 1'b1;
+          end
+        end
+        if (detect_before == 0.0) begin
+          epm_log::error($sformatf("trial %0d: no scrub detection of %s during the window", k,
+                                   dline_text(dlines[k])));
+        end else if (!overlap) begin
+          epm_log::error($sformatf("trial %0d: no host read in flight with the scrub read", k));
+        end
+
+        // Counters: every read that fetched the line made one detection
+        counter(REG_ERR_CE, ce);
+        counter(REG_ERR_UE, ue);
+        scrub_counts(scrub_ce, scrub_ue);
+        epm_log::info($sformatf(
+                      "trial %0d (%s): %0d host reads, CE +%0d UE +%0d, scrub CE +%0d UE +%0d, %0d captures (%0d scrub)",
+                      k, uncorrectable ? "UE" : "CE", reads.size(), ce - base_ce, ue - base_ue,
+                      scrub_ce - base_scrub_ce, scrub_ue - base_scrub_ue, captures_seen,
+                      scrub_captures));
+        if (uncorrectable) begin
+          if (ue - base_ue != reads.size() + 1 || ce != base_ce ||
+              scrub_ue - base_scrub_ue != 1 || scrub_ce != base_scrub_ce) begin
+            epm_log::error($sformatf(
+                           "trial %0d: UE +%0d and scrub UE +%0d, expected +%0d and +1, no CE",
+                           k, ue - base_ue, scrub_ue - base_scrub_ue, reads.size() + 1));
+          end
+        end else begin
+          if (scrub_ce - base_scrub_ce != 1 || scrub_ue != base_scrub_ue || ue != base_ue ||
+              ce - base_ce < 2 || ce - base_ce > reads.size() + 1) begin
+            epm_log::error($sformatf(
+                           "trial %0d: CE +%0d and scrub CE +%0d, expected 2 to %0d and +1, no UE",
+                           k, ce - base_ce, scrub_ce - base_scrub_ce, reads.size() + 1));
+          end
+          wait_repaired(dlines[k], clean[k], 4000);
+        end
+
+        // Only the scrub read's own detection may be captured as a scrub one
+        if (scrub_captures > 1) begin
+          epm_log::error($sformatf("trial %0d: %0d captures marked as scrub detections, at most 1",
+                                   k, scrub_captures));
+        end
+        if (host_captures == 0) begin
+          epm_log::error($sformatf("trial %0d: no host detection was captured", k));
+        end
+      end
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // Walker over a changing pool
+  // ==========================================================================
+
+  // Scrub runs from reset at full rate. Lines that no owner holds carry
+  // sentinels or uncorrectable errors, which the walker must neither report
+  // nor write. Lines of owned regions carry correctable errors, which it must
+  // report and repair.
+  class epm_test_scrub_owned extends epm_errlog_test;
+    localparam int PLANTED = 4;
+    localparam int LINE_AHEAD = 100;
+    localparam int WAIT_LIMIT = 150000;
+    localparam int SKIP_LIMIT = 25000;
+
+    int planted_ce;
+
+    function new(input epm_env env);
+      super.new(env);
+      planted_ce = 0;
+    endfunction
+
+    // Correctable errors in owned lines, each with its clean burst
+    task plant_owned(input int host, input int region, input int first, ref epm_dline_t dlines[$],
+                     ref epm_burst_t clean[$]);
+      for (int line = first; line < first + PLANTED; line++) begin
+        epm_dline_t dline;
+        dline = own_dline(host, region, line);
+        dlines.push_back(dline);
+        clean.push_back(stored(dline));
+        plant(dline, line % BURST_BEATS, SINGLE_CHECK_BIT);
+      end
+      planted_ce += PLANTED;
+    endtask
+
+    task wait_scrub_ce(input int expected, input int limit);
+      int ce;
+      int ue;
+      int waited;
+      waited = 0;
+      do begin
+        scrub_counts(ce, ue);
+        if (ue != 0) epm_log::error($sformatf("scrub UE counter %0d, expected 0", ue));
+        if (ce > expected) epm_log::error($sformatf("scrub CE counter %0d, expected %0d", ce,
+                                                    expected));
+        if (ce >= expected || ue != 0) return;
+        env.wait_cycles(200);
+        waited += 200;
+      end while (waited < limit);
+      epm_log::error($sformatf("scrub CE counter stuck at %0d, expected %0d", ce, expected));
+    endtask
+
+    // Sentinels in lines without an owner
+    function void guard(input int extent, input int region, input int first, input string what);
+      for (int line = first; line < first + PLANTED; line++) begin
+        env.sb.add_sentinel(dline_make(epm_extent_id_t'(extent), haddr_make(0, region, line)),
+                            random, what);
+      end
+    endfunction
+
+    virtual task run();
+      epm_dline_t  dlines[$];
+      epm_burst_t  clean [$];
+      epm_extres_e result;
+      logic [31:0] info;
+      epm_dram_addr_t dram;
+      int          count;
+      use_queues();
+
+      // Free extents ahead of the walker and regions that no clear reaches
+      // in this run hold sentinels. The walker starts before any extent is
+      // added and laps over uncleared regions until the clears pass region 0.
+      env.power_on();
+      for (int extent = 0; extent < own_extent(mem(0)); extent++) guard(extent, 0, 0, "free extent");
+      guard(own_extent(mem(0)), QUIET_REGION, 0, "uncleared region");
+      guard(own_extent(mem(1)), QUIET_REGION, 0, "uncleared region");
+      guard(free_extent(mem(0)), 0, 0, "free extent");
+      env.apb.write(REG_SCRUB_CTRL, {24'd1, 7'h0, 1'b1});
+      env.configure();
+      env.wait_ports_ready();
+
+      // Region 0 of every owned extent is cleared once a write to it is done.
+      // The errors sit far enough into the region that the walker has not
+      // reached them yet.
+      for (int index = 0; index < 3; index++) void'(send(mem(index), OPC_WRITE, CLASS_BW,
+                                                         own_line(0, 0)));
+      env.wait_quiet();
+      plant_owned(mem(0), 0, LINE_AHEAD, dlines, clean);
+      plant_owned(mem(1), 0, LINE_AHEAD, dlines, clean);
+      plant_owned(mem(2), 0, LINE_AHEAD, dlines, clean);
+      wait_scrub_ce(PLANTED, WAIT_LIMIT);
+
+      // Release the first extent under the walker, which moves on to the
+      // second. The released extent gets sentinels just ahead of the walker.
+      env.fw.extent_command(EXTCMD_RELEASE, mem(0), own_extent(mem(0)), 1'b0, result);
+      env.fw.check_extent(own_extent(mem(0)));
+      guard(own_extent(mem(0)), 0, LINE_AHEAD + 2 * PLANTED, "released extent");
+      wait_scrub_ce(2 * PLANTED, WAIT_LIMIT);
+
+      // Reassign the second extent under the walker. Its region 0 is not
+      // cleared for the new owner, so the walker skips the extent and reaches
+      // the third one well before it could have finished region 0.
+      env.fw.extent_command(EXTCMD_REASSIGN, mem(2), own_extent(mem(1)), 1'b0, result);
+      env.fw.check_extent(own_extent(mem(1)));
+      wait_scrub_ce(3 * PLANTED, SKIP_LIMIT);
+
+      // Every planted correctable error was repaired in place
+      foreach (dlines[index]) wait_repaired(dlines[index], clean[index], 20000);
+
+      // Detections came from owned lines only, and the capture holds the first
+      counter(REG_ERR_UE, count);
+      if (count != 0) epm_log::error($sformatf("UE counter %0d, expected 0", count));
+      counter(REG_ERR_CE, count);
+      if (count != planted_ce) epm_log::error($sformatf("CE counter %0d, expected %0d", count,
+                                                         planted_ce));
+      dram = dline_dram(dlines[0]);
+      env.apb.read(REG_FIRST_INFO, info);
+      if (!info[0] || info[2:1] != 2'd0 || !info[FIRST_SCRUB] ||
+          info[5:4] != dline_sc(dlines[0]) || info[10:8] != dram.bg ||
+          info[13:12] != dram.bank) begin
+        epm_log::error($sformatf("first-error capture 0x%08h, expected a scrub CE at %s", info,
+                                 dline_text(dlines[0])));
+      end
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // Selection
+  // ==========================================================================
+
+  function automatic epm_test make_test(input string name, input epm_env env);
+    epm_test_scrub_collide scrub_collide;
+    epm_test_scrub_owned   scrub_owned;
+    case (name)
+      "scrub_collide": begin scrub_collide = new(env); return scrub_collide; end
+      "scrub_owned":   begin scrub_owned = new(env);   return scrub_owned;   end
+      default:         return null;
+    endcase
+  endfunction
+
+endpackage

@@ -1,0 +1,21 @@
+# ============================================================================
+# errlog.mk  Top-level tests of scrub and error log
+# ============================================================================
+
+# Host read and scrub read of one faulty line in flight together
+TOP_TESTS += direct_scrub_collide
+direct_scrub_collide_BUILD := direct
+direct_scrub_collide_ARGS  := +test=scrub_collide +verilator+seed+31 $(TOP_RUN)
+
+TOP_TESTS += switched_scrub_collide
+switched_scrub_collide_BUILD := switched
+switched_scrub_collide_ARGS  := +test=scrub_collide +verilator+seed+32 $(TOP_RUN)
+
+# Walker over extents added, cleared, released and reassigned
+TOP_TESTS += direct_scrub_owned
+direct_scrub_owned_BUILD := direct
+direct_scrub_owned_ARGS  := +test=scrub_owned +verilator+seed+33 $(TOP_RUN)
+
+TOP_TESTS += switched_scrub_owned
+switched_scrub_owned_BUILD := switched
+switched_scrub_owned_ARGS  := +test=scrub_owned +verilator+seed+34 $(TOP_RUN)
