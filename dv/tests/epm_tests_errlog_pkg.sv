@@ -59,7 +59,9 @@ package epm_tests_errlog_pkg;
     task wait_repaired(input epm_dline_t dline, input epm_burst_t clean, input int timeout_cycles);
       int waited;
       waited = 0;
-      while (stored(dline) != clean) begin
+      while (stored(
+          dline
+      ) != clean) begin
         env.wait_cycles(32);
         waited += 32;
         if (waited > timeout_cycles) begin
@@ -98,9 +100,9 @@ package epm_tests_errlog_pkg;
     endfunction
 
     virtual task run();
-      epm_host_req     writes     [TRIALS];
-      epm_dline_t      dlines     [TRIALS];
-      epm_burst_t      clean      [TRIALS];
+      epm_host_req     writes        [TRIALS];
+      epm_dline_t      dlines        [TRIALS];
+      epm_burst_t      clean         [TRIALS];
       longint unsigned enabled_at;
       int              host;
       int              base_ce;
@@ -130,7 +132,7 @@ package epm_tests_errlog_pkg;
       for (int k = 0; k < TRIALS; k++) begin
         bit              uncorrectable;
         longint unsigned due;
-        epm_host_req     reads        [$];
+        epm_host_req     reads          [$];
         int              scrub_captures;
         int              host_captures;
         int              captures_seen;
@@ -168,8 +170,10 @@ package epm_tests_errlog_pkg;
             while (env.core_cycles < due + WINDOW_AFTER) begin
               int open;
               open = 0;
-              foreach (reads[index]) if (reads[index].port < 0 || req_item(reads[index]) != null) open++;
-              if (open < OUTSTANDING) reads.push_back(send(host, OPC_READ, CLASS_LAT, own_line(0, k)));
+              foreach (reads[index])
+              if (reads[index].port < 0 || req_item(reads[index]) != null) open++;
+              if (open < OUTSTANDING)
+                reads.push_back(send(host, OPC_READ, CLASS_LAT, own_line(0, k)));
               env.wait_cycles(2);
             end
           end
@@ -201,14 +205,16 @@ package epm_tests_errlog_pkg;
         // The scrub detection fell inside the window of host reads
         overlap = 1'b0;
         foreach (reads[index]) begin
-          if (reads[index].port >= 0 && reads[index].sent < detect_before &&
-              answer_time(reads[index]) > detect_after) begin
+          if (reads[index].port >= 0 && reads[index].sent < detect_before && answer_time(
+                  reads[index]
+              ) > detect_after) begin
             overlap = 1'b1;
           end
         end
         if (detect_before == 0.0) begin
-          epm_log::error($sformatf("trial %0d: no scrub detection of %s during the window", k,
-                                   dline_text(dlines[k])));
+          epm_log::error(
+              $sformatf(
+              "trial %0d: no scrub detection of %s during the window", k, dline_text(dlines[k])));
         end else if (!overlap) begin
           epm_log::error($sformatf("trial %0d: no host read in flight with the scrub read", k));
         end
@@ -219,30 +225,46 @@ package epm_tests_errlog_pkg;
         scrub_counts(scrub_ce, scrub_ue);
         epm_log::info($sformatf(
                       "trial %0d (%s): %0d host reads, CE +%0d UE +%0d, scrub CE +%0d UE +%0d, %0d captures (%0d scrub)",
-                      k, uncorrectable ? "UE" : "CE", reads.size(), ce - base_ce, ue - base_ue,
-                      scrub_ce - base_scrub_ce, scrub_ue - base_scrub_ue, captures_seen,
-                      scrub_captures));
+                      k,
+                      uncorrectable ? "UE" : "CE",
+                      reads.size(),
+                      ce - base_ce,
+                      ue - base_ue,
+                      scrub_ce - base_scrub_ce,
+                      scrub_ue - base_scrub_ue,
+                      captures_seen,
+                      scrub_captures
+                      ));
         if (uncorrectable) begin
           if (ue - base_ue != reads.size() + 1 || ce != base_ce ||
               scrub_ue - base_scrub_ue != 1 || scrub_ce != base_scrub_ce) begin
             epm_log::error($sformatf(
                            "trial %0d: UE +%0d and scrub UE +%0d, expected +%0d and +1, no CE",
-                           k, ue - base_ue, scrub_ue - base_scrub_ue, reads.size() + 1));
+                           k,
+                           ue - base_ue,
+                           scrub_ue - base_scrub_ue,
+                           reads.size() + 1
+                           ));
           end
         end else begin
           if (scrub_ce - base_scrub_ce != 1 || scrub_ue != base_scrub_ue || ue != base_ue ||
               ce - base_ce < 2 || ce - base_ce > reads.size() + 1) begin
             epm_log::error($sformatf(
                            "trial %0d: CE +%0d and scrub CE +%0d, expected 2 to %0d and +1, no UE",
-                           k, ce - base_ce, scrub_ce - base_scrub_ce, reads.size() + 1));
+                           k,
+                           ce - base_ce,
+                           scrub_ce - base_scrub_ce,
+                           reads.size() + 1
+                           ));
           end
           wait_repaired(dlines[k], clean[k], 4000);
         end
 
         // Only the scrub read's own detection may be captured as a scrub one
         if (scrub_captures > 1) begin
-          epm_log::error($sformatf("trial %0d: %0d captures marked as scrub detections, at most 1",
-                                   k, scrub_captures));
+          epm_log::error(
+              $sformatf(
+              "trial %0d: %0d captures marked as scrub detections, at most 1", k, scrub_captures));
         end
         if (host_captures == 0) begin
           epm_log::error($sformatf("trial %0d: no host detection was captured", k));
@@ -294,8 +316,8 @@ package epm_tests_errlog_pkg;
       do begin
         scrub_counts(ce, ue);
         if (ue != 0) epm_log::error($sformatf("scrub UE counter %0d, expected 0", ue));
-        if (ce > expected) epm_log::error($sformatf("scrub CE counter %0d, expected %0d", ce,
-                                                    expected));
+        if (ce > expected)
+          epm_log::error($sformatf("scrub CE counter %0d, expected %0d", ce, expected));
         if (ce >= expected || ue != 0) return;
         env.wait_cycles(200);
         waited += 200;
@@ -312,19 +334,20 @@ package epm_tests_errlog_pkg;
     endfunction
 
     virtual task run();
-      epm_dline_t  dlines[$];
-      epm_burst_t  clean [$];
-      epm_extres_e result;
-      logic [31:0] info;
-      epm_dram_addr_t dram;
-      int          count;
+      epm_dline_t            dlines [$];
+      epm_burst_t            clean  [$];
+      epm_extres_e           result;
+      logic           [31:0] info;
+      epm_dram_addr_t        dram;
+      int                    count;
       use_queues();
 
       // Free extents ahead of the walker and regions that no clear reaches
       // in this run hold sentinels. The walker starts before any extent is
       // added and laps over uncleared regions until the clears pass region 0.
       env.power_on();
-      for (int extent = 0; extent < own_extent(mem(0)); extent++) guard(extent, 0, 0, "free extent");
+      for (int extent = 0; extent < own_extent(mem(0)); extent++)
+        guard(extent, 0, 0, "free extent");
       guard(own_extent(mem(0)), QUIET_REGION, 0, "uncleared region");
       guard(own_extent(mem(1)), QUIET_REGION, 0, "uncleared region");
       guard(free_extent(mem(0)), 0, 0, "free extent");
@@ -335,8 +358,8 @@ package epm_tests_errlog_pkg;
       // Region 0 of every owned extent is cleared once a write to it is done.
       // The errors sit far enough into the region that the walker has not
       // reached them yet.
-      for (int index = 0; index < 3; index++) void'(send(mem(index), OPC_WRITE, CLASS_BW,
-                                                         own_line(0, 0)));
+      for (int index = 0; index < 3; index++)
+        void'(send(mem(index), OPC_WRITE, CLASS_BW, own_line(0, 0)));
       env.wait_quiet();
       plant_owned(mem(0), 0, LINE_AHEAD, dlines, clean);
       plant_owned(mem(1), 0, LINE_AHEAD, dlines, clean);
@@ -364,15 +387,16 @@ package epm_tests_errlog_pkg;
       counter(REG_ERR_UE, count);
       if (count != 0) epm_log::error($sformatf("UE counter %0d, expected 0", count));
       counter(REG_ERR_CE, count);
-      if (count != planted_ce) epm_log::error($sformatf("CE counter %0d, expected %0d", count,
-                                                         planted_ce));
+      if (count != planted_ce)
+        epm_log::error($sformatf("CE counter %0d, expected %0d", count, planted_ce));
       dram = dline_dram(dlines[0]);
       env.apb.read(REG_FIRST_INFO, info);
-      if (!info[0] || info[2:1] != 2'd0 || !info[FIRST_SCRUB] ||
-          info[5:4] != dline_sc(dlines[0]) || info[10:8] != dram.bg ||
-          info[13:12] != dram.bank) begin
-        epm_log::error($sformatf("first-error capture 0x%08h, expected a scrub CE at %s", info,
-                                 dline_text(dlines[0])));
+      if (!info[0] || info[2:1] != 2'd0 || !info[FIRST_SCRUB] || info[5:4] != dline_sc(
+              dlines[0]
+          ) || info[10:8] != dram.bg || info[13:12] != dram.bank) begin
+        epm_log::error(
+            $sformatf(
+            "first-error capture 0x%08h, expected a scrub CE at %s", info, dline_text(dlines[0])));
       end
       env.finish();
     endtask
@@ -386,9 +410,15 @@ package epm_tests_errlog_pkg;
     epm_test_scrub_collide scrub_collide;
     epm_test_scrub_owned   scrub_owned;
     case (name)
-      "scrub_collide": begin scrub_collide = new(env); return scrub_collide; end
-      "scrub_owned":   begin scrub_owned = new(env);   return scrub_owned;   end
-      default:         return null;
+      "scrub_collide": begin
+        scrub_collide = new(env);
+        return scrub_collide;
+      end
+      "scrub_owned": begin
+        scrub_owned = new(env);
+        return scrub_owned;
+      end
+      default: return null;
     endcase
   endfunction
 

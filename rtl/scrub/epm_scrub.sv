@@ -117,7 +117,7 @@ module epm_scrub
   assign launch = (state_r == WALK_IDLE) && (timer_r == '0) && i_cfg.enable;
 
   // Ownership of walk_r, registered by the extent manager
-  assign walk_extent    = walk_r[EXTENT_LSB+:EXTENT_W];
+  assign walk_extent = walk_r[EXTENT_LSB+:EXTENT_W];
   assign o_query_extent = walk_extent;
   assign o_query_region = walk_region;
   assign owned = (i_query_state == EXT_ACTIVE) || ((i_query_state == EXT_CLEARING) &&

@@ -64,7 +64,7 @@ module epm_core
   epm_host_ranges_t   [  MAX_HOSTS-1:0]                   ranges;
   epm_qos_global_t                                        qos_global;
   epm_scrub_cfg_t                                         scrub_cfg;
-  logic [1:0] temp_hot;
+  logic               [            1:0]                   temp_hot;
 
   // ---- Extents ----
   logic                                                   ext_cmd_valid;
@@ -108,9 +108,9 @@ module epm_core
   epm_scrub_line_t                                        scrub_line;
   epm_err_report_t    [            1:0]                   trk_report;
   epm_err_report_t    [   NREPORTS-1:0]                   reports;
-  logic               [ ERR_CLEAR_W-1:0]                   count_clear;
+  logic               [ERR_CLEAR_W-1:0]                   count_clear;
   epm_extent_id_t                                         query_extent;
-  logic               [    REGION_W-1:0]                   query_region;
+  logic               [   REGION_W-1:0]                   query_region;
   epm_ext_state_e                                         query_state;
   logic                                                   query_cleared;
   epm_err_counts_t                                        err_counts;
@@ -416,25 +416,25 @@ module epm_core
   epm_scrub #(
       .NREPORTS(NREPORTS)
   ) u_scrub (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_cfg         (scrub_cfg),
-      .o_query_extent(query_extent),
-      .o_query_region(query_region),
-      .i_query_state (query_state),
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cfg          (scrub_cfg),
+      .o_query_extent (query_extent),
+      .o_query_region (query_region),
+      .i_query_state  (query_state),
       .i_query_cleared(query_cleared),
-      .o_scrub_valid (scrub_valid),
-      .o_scrub_req   (scrub_req),
-      .o_scrub_data  (scrub_data),
-      .i_scrub_ready (scrub_ready),
-      .i_scrub_line  (scrub_line),
-      .i_ecc_report  (dp_report),
-      .i_report      (reports),
-      .i_protocol_err(i_hp_protocol_err),
-      .i_count_clear (count_clear),
-      .o_counts      (err_counts),
-      .o_first       (first_err),
-      .o_irq_events  (irq_events)
+      .o_scrub_valid  (scrub_valid),
+      .o_scrub_req    (scrub_req),
+      .o_scrub_data   (scrub_data),
+      .i_scrub_ready  (scrub_ready),
+      .i_scrub_line   (scrub_line),
+      .i_ecc_report   (dp_report),
+      .i_report       (reports),
+      .i_protocol_err (i_hp_protocol_err),
+      .i_count_clear  (count_clear),
+      .o_counts       (err_counts),
+      .o_first        (first_err),
+      .o_irq_events   (irq_events)
   );
 
 endmodule

@@ -126,8 +126,8 @@ module tb_epm_scrub;
   // DRAM fields of a device line, from the device address map
   function automatic walk_line_t dram_fields(input longint line);
     logic [36:0] address;
-    walk_line_t  fields;
-    address        = 37'(line) << 6;
+    walk_line_t fields;
+    address          = 37'(line) << 6;
     fields.dram.col  = {address[13:10], address[7:6]};
     fields.dram.bank = address[15:14] ^ address[21:20];
     fields.dram.bg   = address[18:16] ^ address[24:22];
@@ -147,9 +147,9 @@ module tb_epm_scrub;
 
   // Pool: each extent's state, and for a Clearing extent a cleared prefix
   // of regions plus a scattered set of demanded ones
-  epm_ext_state_e ext_state[EXTENTS];
-  int             ext_front[EXTENTS];
-  int             ext_salt [EXTENTS];
+  epm_ext_state_e ext_state    [EXTENTS];
+  int             ext_front    [EXTENTS];
+  int             ext_salt     [EXTENTS];
   longint         pool_changed;
 
   function automatic bit region_cleared(input int extent, input int region);
@@ -159,8 +159,9 @@ module tb_epm_scrub;
   function automatic bit line_owned(input longint line);
     int extent;
     extent = extent_of(line);
-    return ext_state[extent] == EXT_ACTIVE ||
-        (ext_state[extent] == EXT_CLEARING && region_cleared(extent, region_of(line)));
+    return ext_state[extent] == EXT_ACTIVE || (ext_state[extent] == EXT_CLEARING && region_cleared(
+        extent, region_of(line)
+    ));
   endfunction
 
   // First owned line at or after a line, and the lookups skipped on the way
@@ -168,7 +169,9 @@ module tb_epm_scrub;
     longint line;
     line  = from % (64'd1 << LINE_W);
     skips = 0;
-    while (!line_owned(line)) begin
+    while (!line_owned(
+        line
+    )) begin
       if (ext_state[extent_of(line)] == EXT_CLEARING) begin
         line = ((line >> 10) + 1) << 10;
       end else begin
@@ -251,16 +254,16 @@ module tb_epm_scrub;
 
   function automatic epm_err_report_t random_report(input bit ecc);
     epm_err_report_t report;
-    report.valid    = 1'b1;
-    report.kind     = ecc ? (rng.chance(50) ? ERR_CE : ERR_UE) :
-        (rng.chance(50) ? ERR_ACCESS : ERR_MALFORMED);
-    report.scrub    = rng.chance(10);
-    report.sc       = SC_W'(rng.below(4));
-    report.dram     = epm_dram_addr_t'({rng.next(), rng.next()});
+    report.valid = 1'b1;
+    report.kind = ecc ?
+        (rng.chance(50) ? ERR_CE : ERR_UE) : (rng.chance(50) ? ERR_ACCESS : ERR_MALFORMED);
+    report.scrub = rng.chance(10);
+    report.sc = SC_W'(rng.below(4));
+    report.dram = epm_dram_addr_t'({rng.next(), rng.next()});
     report.syndrome = SYND_W'(rng.next());
-    report.entry    = ENTRY_W'(rng.next());
-    report.host     = HOST_ID_W'(rng.next());
-    report.haddr    = HADDR_W'({rng.next(), rng.next()});
+    report.entry = ENTRY_W'(rng.next());
+    report.host = HOST_ID_W'(rng.next());
+    report.haddr = HADDR_W'({rng.next(), rng.next()});
     return report;
   endfunction
 
@@ -268,7 +271,9 @@ module tb_epm_scrub;
   // Active extent somewhere so that the walk always finds a line
   function automatic void change_pool(input int extent);
     int other;
-    case (rng.below(4))
+    case (rng.below(
+        4
+    ))
       0: ext_state[extent] = EXT_FREE;
       1: ext_state[extent] = EXT_DRAINING;
       2: begin
@@ -282,8 +287,8 @@ module tb_epm_scrub;
       end
     endcase
     other = int'(rng.below(EXTENTS));
-    if (ext_state[other] != EXT_CLEARING) ext_state[other] = rng.chance(60) ? EXT_ACTIVE :
-        EXT_CLEARING;
+    if (ext_state[other] != EXT_CLEARING)
+      ext_state[other] = rng.chance(60) ? EXT_ACTIVE : EXT_CLEARING;
     ext_front[other] = int'(rng.below(3));
     ext_salt[other]  = int'(rng.below(11));
     pool_changed     = cyc;
@@ -296,8 +301,14 @@ module tb_epm_scrub;
 
   task automatic check_log();
     int seen[COUNTERS];
-    seen = '{int'(counts.ce), int'(counts.ue), int'(counts.access), int'(counts.malformed),
-             int'(counts.scrub_ce), int'(counts.scrub_ue)};
+    seen = '{
+        int'(counts.ce),
+        int'(counts.ue),
+        int'(counts.access),
+        int'(counts.malformed),
+        int'(counts.scrub_ce),
+        int'(counts.scrub_ue)
+    };
     if (history_valid >= COUNT_LAG && seen != count_history[COUNT_LAG-1]) begin
       $fatal(1, "cycle %0d: counts %p, expected %p", cyc, seen, count_history[COUNT_LAG-1]);
     end
@@ -349,10 +360,13 @@ module tb_epm_scrub;
     if (walk_exact && pool_changed < cyc - 3 * (2 * skips + 3)) begin
       fields = dram_fields(want);
       if (scrub_req.sc != fields.sc || scrub_req.dram != fields.dram ||
-          int'(scrub_req.extent) != extent_of(want) ||
-          int'(scrub_req.region) != region_of(want)) begin
-        $fatal(1, "cycle %0d: scrub read %h extent %0d region %0d, expected line %h", cyc,
-               {scrub_req.sc, scrub_req.dram}, scrub_req.extent, scrub_req.region, want);
+          int'(scrub_req.extent) != extent_of(
+              want
+          ) || int'(scrub_req.region) != region_of(
+              want
+          )) begin
+        $fatal(1, "cycle %0d: scrub read %h extent %0d region %0d, expected line %h", cyc, {
+               scrub_req.sc, scrub_req.dram}, scrub_req.extent, scrub_req.region, want);
       end
       n_exact_reads++;
       n_skipped += skips;
@@ -373,7 +387,7 @@ module tb_epm_scrub;
       last_launch = launch;
     end else begin
       longint line;
-      line = (longint'(scrub_req.extent) << 22) | (longint'(scrub_req.region) << 10);
+      line   = (longint'(scrub_req.extent) << 22) | (longint'(scrub_req.region) << 10);
       fields = dram_fields(line);
       if (scrub_req.dram.rank != fields.dram.rank || scrub_req.dram.row != fields.dram.row) begin
         $fatal(1, "cycle %0d: scrub read fields disagree with its extent and region", cyc);
@@ -409,9 +423,9 @@ module tb_epm_scrub;
     end
 
     // Ownership answer to last cycle's query, then the query of this one
-    query_state    = answer_state;
-    query_cleared  = answer_cleared;
-    answer_state   = ext_state[query_extent];
+    query_state = answer_state;
+    query_cleared = answer_cleared;
+    answer_state = ext_state[query_extent];
     answer_cleared = ext_state[query_extent] == EXT_CLEARING &&
         region_cleared(int'(query_extent), int'(query_region));
     if (!rst_n) begin
@@ -445,8 +459,11 @@ module tb_epm_scrub;
           report      = random_report(i < SUBCHANNELS);
           report.kind = epm_err_kind_e'(burst_kind);
         end
-      end else if (rng.chance(report_pct) ||
-                   (i < SUBCHANNELS && scrub_taken[i] && rng.chance(60))) begin
+      end else if (rng.chance(
+              report_pct
+          ) || (i < SUBCHANNELS && scrub_taken[i] && rng.chance(
+              60
+          ))) begin
         report = random_report(i < SUBCHANNELS);
       end
       if (i < SUBCHANNELS) ecc_reports[i] = report;
@@ -465,7 +482,7 @@ module tb_epm_scrub;
       if (marked[i].valid) begin
         hits[marked[i].kind]++;
         if (marked[i].scrub && i < SUBCHANNELS) begin
-          hits[(marked[i].kind == ERR_CE) ? 4 : 5]++;
+          hits[(marked[i].kind==ERR_CE)?4 : 5]++;
         end
         if (!found && marked[i].kind != ERR_MALFORMED) begin
           found = 1'b1;
@@ -475,7 +492,7 @@ module tb_epm_scrub;
     end
     if (hits[0] + hits[1] + hits[2] + hits[3] > 1) n_multi++;
     for (int k = 0; k < COUNTERS; k++) begin
-      if (count_clear[(k >= 4) ? 5 : k]) begin
+      if (count_clear[(k>=4)?5 : k]) begin
         model_count[k] = hits[k];
         n_clears++;
       end else begin
@@ -512,10 +529,10 @@ module tb_epm_scrub;
         n_write_backs++;
       end else begin
         longint line;
-        line       = (longint'(scrub_req.extent) << 22) | (longint'(scrub_req.region) << 10);
-        read_open  = 1'b1;
-        open_line  = '{sc: scrub_req.sc, dram: scrub_req.dram};
-        line_due   = cyc + 1 + longint'(rng.below(return_max));
+        line      = (longint'(scrub_req.extent) << 22) | (longint'(scrub_req.region) << 10);
+        read_open = 1'b1;
+        open_line = '{sc: scrub_req.sc, dram: scrub_req.dram};
+        line_due  = cyc + 1 + longint'(rng.below(return_max));
         n_reads++;
 
         // The line within its region comes from the column and subchannel
@@ -596,7 +613,7 @@ module tb_epm_scrub;
   initial begin : run
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 32'd4242;
-    rng              = new(seed);
+    rng = new(seed);
 
     // Extents 0 to 2 Free, 3 Draining, 4 Clearing, 6 Active, the rest Free
     foreach (ext_state[e]) begin
@@ -633,10 +650,10 @@ module tb_epm_scrub;
     rst_n = 1'b1;
 
     // Error log alone, mixed kinds, clears and re-arms
-    clear_pct  = 3;
+    clear_pct = 3;
     report_pct = 20;
     burst_kind = -1;
-    ready_pct  = 80;
+    ready_pct = 80;
     return_max = 12;
     run_cycles(4000, -1);
 
@@ -657,9 +674,9 @@ module tb_epm_scrub;
     // Walker at several intervals over a changing pool, with scrub detections
     cfg.enable = 1'b1;
     for (int i = 0; i < 5; i++) begin
-      cfg.interval   = 24'(INTERVALS[i]);
+      cfg.interval = 24'(INTERVALS[i]);
       interval_since = cyc;
-      return_max   = (INTERVALS[i] > 12) ? 8 : 20;
+      return_max = (INTERVALS[i] > 12) ? 8 : 20;
       run_cycles(12000, (i == 2) ? 3000 : -1);
     end
 
