@@ -98,7 +98,8 @@ module epm_tracker
     assign scrub_unowned[k] = (i_adm_req[k].source == SRC_SCRUB) &&
         (((state != EXT_ACTIVE) && (state != EXT_CLEARING)) || zero_fill[k]);
 
-    assign accept[k] = i_adm_valid[k] && !reject[k] && !writeback_drop[k];
+    assign accept[k] = i_adm_valid[k] && !reject[k] && !writeback_drop[k] &&
+        !(i_adm_req[k].is_write && scrub_unowned[k]);
   end
 
   // ---- Scrub watch ----
@@ -121,7 +122,7 @@ module epm_tracker
     assign scrub_read[k]  = i_adm_valid[k] && !i_adm_req[k].is_write &&
         (i_adm_req[k].source == SRC_SCRUB);
     assign writeback_drop[k] = i_adm_valid[k] && i_adm_req[k].is_write &&
-        (i_adm_req[k].source == SRC_SCRUB) && (!watch_match || watch_hit_r || scrub_unowned[k]);
+        (i_adm_req[k].source == SRC_SCRUB) && (!watch_match || watch_hit_r);
   end
 
   always_ff @(posedge i_clk) begin
