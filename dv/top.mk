@@ -96,17 +96,6 @@ TOP_TESTS += direct_reset_host
 direct_reset_host_BUILD := direct
 direct_reset_host_ARGS  := +test=reset_host +verilator+seed+6606 $(TOP_RUN)
 
-# Measured targets
-TOP_TESTS += direct_latency
-direct_latency_BUILD := direct
-direct_latency_ARGS  := +test=latency +verilator+seed+7707 $(TOP_RUN)
-
-TOP_TESTS += direct_bandwidth
-direct_bandwidth_BUILD := direct
-direct_bandwidth_ARGS  := +test=bandwidth +verilator+seed+8808 $(TOP_RUN)
-# Known failure: random-read bandwidth is far under the 80% target (README)
-direct_bandwidth_XFAIL := 1
-
 # ---- Switched build ----
 TOP_BUILDS     += switched
 switched_TB    := tb_switched

@@ -1,0 +1,857 @@
+// ============================================================================
+// epm_tests_perf_pkg.sv  Measured targets and background clear rate
+// ============================================================================
+
+package epm_tests_perf_pkg;
+
+  import epm_pkg::*;
+  import epm_reg_pkg::*;
+  import epm_tb_pkg::*;
+  import epm_pool_model_pkg::*;
+  import epm_scoreboard_pkg::*;
+  import epm_fw_cfg_pkg::*;
+  import epm_host_agent_pkg::*;
+  import epm_phy_monitor_pkg::*;
+  import epm_env_pkg::*;
+  import epm_test_base_pkg::*;
+  import epm_ddr5_ref_cfg::*;
+
+  // ==========================================================================
+  // Limits
+  // ==========================================================================
+
+  localparam real IDLE_LIMIT_CYCLES = 22.0;
+  localparam real READ_BW_LIMIT     = 0.80;
+  localparam real MIXED_BW_LIMIT    = 0.70;
+  localparam real P999_OVER_IDLE    = 80.0;
+  localparam real MAX_OVER_IDLE     = 200.0;
+  localparam real PEAK_LINES        = 2.0;
+  localparam real CLEAR_RATE_SPAN   = 0.10;
+  localparam int  RATE_PERIOD       = 1024;
+
+  // Regions 0 to 15 of an extent reach every bank of every subchannel
+  localparam int  BANK_REGIONS      = 16;
+
+  // ==========================================================================
+  // PHY command tally
+  // ==========================================================================
+
+  // Writes are told apart by the clear region they land in: host traffic
+  // only writes regions that were cleared before counting started, so a
+  // write anywhere else belongs to the background clear.
+  class epm_phy_tally;
+    virtual epm_phy_mon_if vif;
+    bit                    counting;
+    bit                    host_region [int];
+    longint unsigned       reads       [SUBCHANNELS];
+    longint unsigned       host_writes [SUBCHANNELS];
+    longint unsigned       clear_writes[SUBCHANNELS];
+    longint unsigned       refreshes   [SUBCHANNELS];
+    longint unsigned       cycles;
+
+    function new(input virtual epm_phy_mon_if vif);
+      this.vif = vif;
+      counting = 1'b0;
+      reset();
+    endfunction
+
+    function void reset();
+      cycles = 0;
+      foreach (reads[sc]) begin
+        reads[sc]        = 0;
+        host_writes[sc]  = 0;
+        clear_writes[sc] = 0;
+        refreshes[sc]    = 0;
+      end
+    endfunction
+
+    static function int region_key(input int extent, input int region);
+      return extent * REGIONS + region;
+    endfunction
+
+    // Inverse of the device address map for a RD or WR
+    static function int key_of(input epm_phy_cmd_t cmd);
+      logic [EXTENT_W-1:0] extent;
+      logic [REGION_W-1:0] region;
+      extent = cmd.row[ROW_W-1-:EXTENT_W];
+      region = {cmd.row[7:0], cmd.rank, cmd.bg ^ cmd.row[4:2]};
+      return region_key(int'(extent), int'(region));
+    endfunction
+
+    function void mark(input int extent, input int first, input int count);
+      for (int region = first; region < first + count; region++) begin
+        host_region[region_key(extent, region)] = 1'b1;
+      end
+    endfunction
+
+    task run();
+      epm_phy_cmd_t cmd;
+      forever begin
+        @(vif.cb);
+        if (!counting) continue;
+        cycles++;
+        for (int sc = 0; sc < SUBCHANNELS; sc++) begin
+          for (int slot = 0; slot < SLOTS; slot++) begin
+            cmd = vif.cb.cmd[sc][slot];
+            case (cmd.cmd)
+              CMD_RD: reads[sc]++;
+              CMD_WR: begin
+                if (host_region.exists(key_of(cmd))) host_writes[sc]++;
+                else clear_writes[sc]++;
+              end
+              CMD_REFAB, CMD_REFSB: refreshes[sc]++;
+              default: ;
+            endcase
+          end
+        end
+      end
+    endtask
+
+    function longint unsigned total(input longint unsigned counts[SUBCHANNELS]);
+      total = 0;
+      foreach (counts[sc]) total += counts[sc];
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Traffic of the measurements
+  // ==========================================================================
+
+  // One source per port. Each host stays on its own lane, so that no lane
+  // pools more messages than its bank holds. The latency host, if any,
+  // sends random latency-class reads with a few in flight; every other host
+  // of the lane sends bandwidth-class traffic back to back.
+  class epm_perf_source extends epm_host_source;
+    epm_random   random;
+    bit          direct;
+    int          noise[LANES_MAX][$];
+    int          first[MAX_HOSTS];
+    int          count[MAX_HOSTS];
+    int          read_percent;
+    bit          noise_on;
+
+    int          lat_host;
+    int          lat_lane;
+    int          lat_in_flight;
+    int          lat_gap;
+    bit          lat_on;
+    realtime     lat_next;
+    epm_host_req lat_pending[$];
+
+    function new(input int port, input bit direct);
+      random        = new(32'(48 + port));
+      this.direct   = direct;
+      read_percent  = 100;
+      noise_on      = 1'b0;
+      lat_host      = -1;
+      lat_lane      = 0;
+      lat_in_flight = 4;
+      lat_gap       = 8;
+      lat_on        = 1'b0;
+      lat_next      = 0.0;
+      foreach (first[host]) begin
+        first[host] = 0;
+        count[host] = 1;
+      end
+    endfunction
+
+    function void set_regions(input int host, input int first, input int count);
+      this.first[host] = first;
+      this.count[host] = count;
+    endfunction
+
+    function void add_noise(input int host, input int lane, input int weight = 1);
+      repeat (weight) noise[lane].push_back(host);
+    endfunction
+
+    function epm_haddr_t line_of(input int host);
+      return haddr_make(UNIT_OWN, first[host] + random.range(0, count[host] - 1),
+                        random.range(0, 1023));
+    endfunction
+
+    virtual function epm_host_req next(input int lane, input realtime now);
+      epm_host_req req;
+      int          host;
+      if (lat_on && lane == lat_lane && lat_pending.size() < lat_in_flight && now >= lat_next) begin
+        req      = new(OPC_READ, CLASS_LAT, line_of(lat_host));
+        req.host = epm_host_t'(lat_host);
+        lat_pending.push_back(req);
+        lat_next = now + random.range(0, lat_gap) * HOST_PERIOD_PS;
+        return req;
+      end
+      if (!noise_on || noise[lane].size() == 0) return null;
+      host     = noise[lane][random.range(0, noise[lane].size() - 1)];
+      req      = new(random.chance(read_percent) ? OPC_READ : OPC_WRITE, CLASS_BW, line_of(host));
+      req.host = epm_host_t'(host);
+      if (req.opcode == OPC_WRITE) req.data = random.line();
+      return req;
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Base of the measurements
+  // ==========================================================================
+
+  virtual class epm_perf_test extends epm_test;
+    epm_phy_tally   tally;
+    epm_perf_source sources[DIRECT_PORTS];
+
+    function new(input epm_env env);
+      super.new(env);
+      tally = new(env.phy_vif);
+    endfunction
+
+    task start_tally();
+      fork
+        tally.run();
+      join_none
+    endtask
+
+    // One demand write in each region has the clear engine zero it first;
+    // the write completes once its region is cleared.
+    task clear_regions(input int host, input int first, input int count);
+      for (int region = first; region < first + count; region++) begin
+        void'(send(host, OPC_WRITE, CLASS_BW, own_line(region, 0)));
+      end
+      tally.mark(own_extent(host), first, count);
+    endtask
+
+    // First of the span regions of the memory host at a position. Regions 0
+    // to 15 of an extent reach every bank once, so with a span of 8 the four
+    // hosts reach every bank, each bank in two rows, for 32 cleared regions.
+    function int first_region(input int index, input int span);
+      return (span * index) % BANK_REGIONS;
+    endfunction
+
+    task program_clear_rate(input int rate);
+      env.apb.write(REG_CLEAR_RATE, 32'(rate));
+      epm_log::info($sformatf("CLEAR_RATE.MIN_RATE set to %0d grants per %0d cycles", rate,
+                              RATE_PERIOD));
+    endtask
+
+    // Hands every port to a measurement source, latency host on the port
+    // and lane its queue would use
+    function void use_sources(input int lat_host);
+      epm_host_agent agent;
+      for (int port = 0; port < env.ports; port++) begin
+        sources[port]          = new(port, env.direct);
+        env.agents[port].source = sources[port];
+      end
+      if (lat_host >= 0) begin
+        agent                               = env.agent_of(lat_host);
+        sources[agent.port].lat_host        = lat_host;
+        sources[agent.port].lat_lane        = env.lane_of(lat_host);
+      end
+    endfunction
+
+    function void noise_on(input bit on);
+      for (int port = 0; port < env.ports; port++) sources[port].noise_on = on;
+    endfunction
+
+    // Every host that owns memory sends back to back into regions it has
+    // cleared first
+    task saturate(input int span, input int read_percent, input int clear_rate);
+      foreach (env.mem_hosts[index]) clear_regions(mem(index), first_region(index, span), span);
+      env.wait_quiet(400000);
+      program_clear_rate(clear_rate);
+      use_sources(-1);
+      foreach (env.mem_hosts[index]) begin
+        sources[env.agent_of(mem(index)).port].add_noise(mem(index), env.lane_of(mem(index)));
+        sources[env.agent_of(mem(index)).port].set_regions(mem(index), first_region(index, span),
+                                                           span);
+      end
+      for (int port = 0; port < env.ports; port++) sources[port].read_percent = read_percent;
+      noise_on(1'b1);
+    endtask
+
+    // ------------------------------------------------------------------------
+    // Idle read to a closed bank
+    // ------------------------------------------------------------------------
+
+    // Sends one read and measures it against the PHY commands. front is the
+    // request at the host port to the ACT, back the first read beat to the
+    // response at the host port, total the request-to-response time, all in
+    // core cycles. refresh counts refresh commands, writes the writes of
+    // others between the request and the data.
+    task idle_read(input int host, input epm_class_e cls, input epm_haddr_t addr,
+                   output bit found, output real front, output real back, output real total,
+                   output int refresh, output int writes);
+      epm_host_req    req;
+      epm_dline_t     dline;
+      epm_dram_addr_t dram;
+      epm_phy_event   act;
+      epm_phy_event   read;
+      realtime        burst;
+      realtime        answered;
+      int             sc;
+      req   = send(host, OPC_READ, cls, addr);
+      dline = dline_make(epm_extent_id_t'(own_extent(host)), req.addr);
+      dram  = dline_dram(dline);
+      sc    = int'(dline_sc(dline));
+      env.phy.record_sc = sc;
+      env.phy.clear_records();
+      env.phy.recording = 1'b1;
+      wait_answer(req);
+      answered          = answer_time(req);
+      env.phy.recording = 1'b0;
+      // The ACT of the read is the last one to its bank before its RD; a
+      // zero write of the clear may have opened the same row earlier.
+      read  = null;
+      act   = null;
+      foreach (env.phy.events[index]) begin
+        if (env.phy.events[index].at < req.sent || !same_bank(env.phy.events[index].cmd, dram)) begin
+          continue;
+        end
+        if (env.phy.events[index].cmd.cmd == CMD_ACT && read == null) act = env.phy.events[index];
+        if (env.phy.events[index].cmd.cmd == CMD_RD && env.phy.events[index].cmd.row == dram.row &&
+            env.phy.events[index].cmd.col == dram.col && read == null) begin
+          read = env.phy.events[index];
+        end
+      end
+      burst = (read == null) ? NEVER : env.phy.first_burst(sc, read.at);
+      found = act != null && act.cmd.row == dram.row && burst != NEVER;
+      front   = 0.0;
+      back    = 0.0;
+      refresh = 0;
+      writes  = 0;
+      // The response is at the port from the host edge before the one that
+      // sampled it.
+      total   = (answered - HOST_PERIOD_PS - req.sent) / CORE_PERIOD_PS;
+      if (!found) begin
+        epm_log::info($sformatf("%s: no ACT of its own before the RD for %s, not a closed-bank read",
+                                req.text(), dline_text(dline)));
+        return;
+      end
+      front = (act.at - req.sent) / CORE_PERIOD_PS;
+      back  = (answered - HOST_PERIOD_PS - burst) / CORE_PERIOD_PS;
+      foreach (env.phy.events[index]) begin
+        if (env.phy.events[index] == act || env.phy.events[index].at < req.sent ||
+            env.phy.events[index].at >= burst) begin
+          continue;
+        end
+        case (env.phy.events[index].cmd.cmd)
+          CMD_REFAB, CMD_REFSB, CMD_PREAB, CMD_PRESB: refresh++;
+          CMD_WR:                                     writes++;
+          default:                                    ;
+        endcase
+      end
+      epm_log::info($sformatf("idle read %s: %.2f to ACT + %.2f from first beat = %.2f added, %.2f request to response, %0d writes and %0d refresh commands ahead of the data",
+                              req.text(), front, back, front + back, total, writes, refresh));
+    endtask
+
+    static function bit same_bank(input epm_phy_cmd_t cmd, input epm_dram_addr_t dram);
+      return cmd.rank == dram.rank && cmd.bg == dram.bg && cmd.bank == dram.bank;
+    endfunction
+
+    // Line of a cleared region on a bank the page timer has closed, a
+    // different bank for each sample
+    function epm_haddr_t closed_bank_line(input int index, input int round);
+      return own_line(round % 4, 256 * ((index + round) % 4) + 16 * (index % 4) + 1 + round / 4);
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Setup of the saturating measurements
+    // ------------------------------------------------------------------------
+
+    // Credits and response slots for back-to-back traffic. In the switched
+    // build the port's 64 credits go mostly to the hosts that own memory,
+    // with at most 32 on each lane.
+    function void saturating_setup(input int lat_host);
+      int memory;
+      for (int host = 0; host < env.hosts; host++) begin
+        memory = 0;
+        foreach (env.mem_hosts[index]) if (env.mem_hosts[index] == host) memory = 1;
+        if (env.switched) begin
+          env.setup.host[host].qos.credits_lat = (host == lat_host) ? 6'd4 : 6'd0;
+          env.setup.host[host].qos.credits_bw  = (host == lat_host) ? 6'd1 : memory ? 6'd12 : 6'd1;
+          env.setup.host[host].qos.read_limit  = (host == lat_host) ? 9'd16 : memory ? 9'd64 : 9'd4;
+          env.agent_of(host).host_rsp_slots[host] = memory ? 64 : 4;
+        end
+      end
+      for (int port = 0; port < env.ports; port++) env.agents[port].knobs.rsp_slots = 32;
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Idle closed-bank read latency
+  // ==========================================================================
+
+  class epm_test_latency extends epm_perf_test;
+    function new(input epm_env env);
+      super.new(env);
+    endfunction
+
+    virtual task run();
+      bit   found;
+      real  front;
+      real  back;
+      real  total;
+      int   refresh;
+      int   writes;
+      real  worst;
+      real  worst_quiet;
+      real  worst_refresh;
+      real  worst_total;
+      int   samples;
+      int   quiet;
+      int   skipped;
+      use_queues();
+      env.bring_up();
+
+      // Clear regions 0 to 3 of every extent by one demand write each
+      foreach (env.mem_hosts[index]) clear_regions(mem(index), 0, 4);
+      env.wait_quiet();
+      env.wait_cycles(3000);
+
+      worst         = 0.0;
+      worst_quiet   = 0.0;
+      worst_refresh = 0.0;
+      worst_total   = 0.0;
+      samples       = 0;
+      quiet         = 0;
+      skipped       = 0;
+      for (int round = 0; round < 8; round++) begin
+        foreach (env.mem_hosts[index]) begin
+          idle_read(mem(index), round % 2 ? CLASS_LAT : CLASS_BW, closed_bank_line(index, round),
+                    found, front, back, total, refresh, writes);
+          env.wait_cycles(400 + random.range(0, 11));
+
+          // Refresh makes a sample not idle. The background clear, which
+          // every added extent runs for millions of cycles, is counted and
+          // shown.
+          if (!found) continue;
+          if (refresh != 0) begin
+            skipped++;
+            if (front + back > worst_refresh) worst_refresh = front + back;
+          end else begin
+            samples++;
+            if (front + back > worst) worst = front + back;
+            if (total > worst_total) worst_total = total;
+            if (writes == 0) begin
+              quiet++;
+              if (front + back > worst_quiet) worst_quiet = front + back;
+            end
+          end
+        end
+      end
+      epm_log::info($sformatf("idle closed-bank latency: worst %.2f core cycles added over %0d samples, %.2f over the %0d without clear writes, limit %.0f",
+                              worst, samples, worst_quiet, quiet, IDLE_LIMIT_CYCLES));
+      epm_log::info($sformatf("worst idle request-to-response time %.2f core cycles; %0d samples with refresh ahead of the data left out, worst %.2f added",
+                              worst_total, skipped, worst_refresh));
+      if (samples < 16) epm_log::error($sformatf("only %0d idle latency samples", samples));
+      if (worst > IDLE_LIMIT_CYCLES) begin
+        epm_log::error($sformatf("idle closed-bank latency %.2f cycles is over the limit of %.0f",
+                                 worst, IDLE_LIMIT_CYCLES));
+      end
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // Random-read and mixed bandwidth
+  // ==========================================================================
+
+  class epm_test_bandwidth extends epm_perf_test;
+    real   limit;
+    int    read_percent;
+    string what;
+
+    function new(input epm_env env);
+      super.new(env);
+      limit        = READ_BW_LIMIT;
+      read_percent = 100;
+      what         = "random-read";
+    endfunction
+
+    virtual task run();
+      int              span;
+      int              window;
+      int              reads_before;
+      longint unsigned reads;
+      longint unsigned host_writes;
+      longint unsigned clear_writes;
+      real             lines_per_cycle;
+      real             fraction;
+      span    = plusarg_int("bw_span", 8);
+      window  = plusarg_int("bw_window", 12000);
+      use_queues();
+      saturating_setup(-1);
+      env.bring_up();
+      start_tally();
+
+      // The clear stays out of the window: the regions of the traffic are
+      // cleared on demand first, and the clear gets no minimum rate.
+      saturate(span, read_percent, 0);
+      env.wait_cycles(3000);
+
+      reads_before  = env.sb.reads_checked;
+      tally.reset();
+      tally.counting = 1'b1;
+      env.wait_cycles(window);
+      tally.counting = 1'b0;
+      noise_on(1'b0);
+
+      // Reads are counted as answered, writes as they reach the DRAM
+      reads           = env.sb.reads_checked - reads_before;
+      host_writes     = tally.total(tally.host_writes);
+      clear_writes    = tally.total(tally.clear_writes);
+      lines_per_cycle = real'(reads + (read_percent < 100 ? host_writes : 0)) / tally.cycles;
+      fraction        = lines_per_cycle / PEAK_LINES;
+      epm_log::info($sformatf("%s bandwidth: %.3f lines per cycle, %.1f%% of peak (limit %.0f%%), %0d reads answered, %0d DRAM reads, %0d host writes and %0d clear writes at the DRAM, %0d refreshes in %0d cycles",
+                              what, lines_per_cycle, 100.0 * fraction, 100.0 * limit, reads,
+                              tally.total(tally.reads), host_writes, clear_writes,
+                              tally.total(tally.refreshes), tally.cycles));
+      if (fraction < limit) begin
+        epm_log::error($sformatf("%s bandwidth %.1f%% of peak is under the limit of %.0f%%", what,
+                                 100.0 * fraction, 100.0 * limit));
+      end
+      env.finish();
+    endtask
+  endclass
+
+  class epm_test_bandwidth_mixed extends epm_test_bandwidth;
+    function new(input epm_env env);
+      super.new(env);
+      limit        = MIXED_BW_LIMIT;
+      read_percent = 67;
+      what         = "two-to-one mixed";
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Latency class under load
+  // ==========================================================================
+
+  // Options: +lat_refresh=all for all-bank refresh, +lat_hot=1 for the
+  // temperature flag, +lat_samples=N, and +lat_budget=N cycles to collect
+  // them in.
+  class epm_test_lat_load extends epm_perf_test;
+    function new(input epm_env env);
+      super.new(env);
+    endfunction
+
+    virtual task run();
+      string       mode;
+      bit          hot;
+      int          wanted;
+      int          lat_host;
+      int          port;
+      bit          found;
+      real         front;
+      real         back;
+      real         total;
+      int          refresh;
+      int          writes;
+      real         idle;
+      int          idle_samples;
+      real         samples[$];
+      real         sorted [$];
+      real         p999;
+      real         longest;
+      int          rank;
+      int          budget;
+      int          waited;
+      epm_host_req req;
+      if (!$value$plusargs("lat_refresh=%s", mode)) mode = "same_bank";
+      hot    = plusarg_int("lat_hot", 0) != 0;
+      wanted = plusarg_int("lat_samples", 2000);
+      budget = plusarg_int("lat_budget", 60000);
+      lat_host = mem(0);
+      if (mode == "all") begin
+        env.setup.refresh              = ref_refresh(1'b0);
+        env.setup.refresh.postpone_max = RST_POSTPONE;
+      end
+      use_queues();
+      saturating_setup(lat_host);
+      env.bring_up();
+      env.ctl.temp_hot = hot ? 2'b11 : 2'b00;
+      foreach (env.mem_hosts[index]) clear_regions(mem(index), first_region(index, 8), 8);
+      env.wait_quiet(400000);
+      env.wait_cycles(2000);
+
+      // Idle figure: worst request-to-response time of latency-class reads
+      // to closed banks with no refresh ahead of their data
+      idle         = 0.0;
+      idle_samples = 0;
+      for (int round = 0; round < 12; round++) begin
+        idle_read(lat_host, CLASS_LAT, closed_bank_line(0, round), found, front, back, total,
+                  refresh, writes);
+        if (found && refresh == 0) begin
+          idle_samples++;
+          if (total > idle) idle = total;
+        end
+        env.wait_cycles(400 + random.range(0, 11));
+      end
+      if (idle_samples < 8) epm_log::error($sformatf("only %0d idle samples", idle_samples));
+
+      // Every other host saturates
+      use_sources(lat_host);
+      port = env.agent_of(lat_host).port;
+      sources[port].lat_in_flight = int'(env.setup.host[lat_host].qos.credits_lat);
+      foreach (env.mem_hosts[index]) begin
+        sources[env.agent_of(mem(index)).port].set_regions(mem(index), first_region(index, 8), 8);
+      end
+      // In the switched build only the hosts that own memory reach the
+      // DRAM; the others load the port with requests that end in ACCESS.
+      for (int host = 0; host < env.hosts; host++) begin
+        if (host == lat_host) continue;
+        sources[env.agent_of(host).port].add_noise(host, env.lane_of(host),
+                                                   env.switched && env.model.ext_owner[
+                                                   own_extent(host)] == host ? 4 : 1);
+      end
+      for (int index = 0; index < env.ports; index++) sources[index].read_percent = 67;
+      noise_on(1'b1);
+      env.wait_cycles(3000);
+
+      sources[port].lat_on = 1'b1;
+      waited = 0;
+      while (samples.size() < wanted && waited < budget) begin
+        env.wait_cycles(1);
+        waited++;
+        for (int index = sources[port].lat_pending.size() - 1; index >= 0; index--) begin
+          req = sources[port].lat_pending[index];
+          if (req.port < 0 || req_item(req) != null) continue;
+          samples.push_back((answer_time(req) - HOST_PERIOD_PS - req.sent) / CORE_PERIOD_PS);
+          sources[port].lat_pending.delete(index);
+        end
+      end
+      sources[port].lat_on = 1'b0;
+      noise_on(1'b0);
+      if (samples.size() < wanted) begin
+        epm_log::error($sformatf("only %0d of %0d latency-class reads answered in %0d cycles",
+                                 samples.size(), wanted, budget));
+      end
+
+      if (samples.size() == 0) begin
+        epm_log::error("no latency-class read was answered under load");
+        env.finish();
+        return;
+      end
+
+      // Nearest-rank percentile
+      sorted = samples;
+      sorted.sort();
+      rank    = (999 * sorted.size() + 999) / 1000;
+      p999    = sorted[rank - 1];
+      longest = sorted[sorted.size() - 1];
+      epm_log::info($sformatf("latency class under load (%s refresh%s, %0d noisy hosts): idle %.2f cycles from %0d samples, 99.9th percentile %.2f (%.2f over idle, limit %.0f), longest %.2f (%.2f over idle, limit %.0f) over %0d reads",
+                              mode == "all" ? "all-bank" : "same-bank",
+                              hot ? ", temperature flag set" : "", env.hosts - 1, idle,
+                              idle_samples, p999, p999 - idle, P999_OVER_IDLE, longest,
+                              longest - idle, MAX_OVER_IDLE, sorted.size()));
+      if (p999 - idle > P999_OVER_IDLE) begin
+        epm_log::error($sformatf("99.9th percentile %.2f cycles over idle is past the limit of %.0f",
+                                 p999 - idle, P999_OVER_IDLE));
+      end
+      if (longest - idle > MAX_OVER_IDLE) begin
+        epm_log::error($sformatf("longest latency-class read %.2f cycles over idle is past the limit of %.0f",
+                                 longest - idle, MAX_OVER_IDLE));
+      end
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // Background clear under saturating reads
+  // ==========================================================================
+
+  // With every subchannel saturated by host reads the clear advances by
+  // exactly its minimum rate, and not at all at rate 0. Option:
+  // +clear_rate=N zero writes per 1,024 cycles.
+  class epm_test_clear_rate extends epm_perf_test;
+    localparam real FULL_RATE = 1.0;
+
+    function new(input epm_env env);
+      super.new(env);
+    endfunction
+
+    // On an idle block every cycle is idle capacity, so the clear runs at
+    // its full rate of one zero write a cycle.
+    task idle_clear(input int window);
+      real rate;
+      env.wait_cycles(2000);
+      tally.reset();
+      tally.counting = 1'b1;
+      env.wait_cycles(window);
+      tally.counting = 1'b0;
+      rate = real'(tally.total(tally.clear_writes)) / tally.cycles;
+      epm_log::info($sformatf("background clear on an idle block: %0d zero writes at the PHY in %0d cycles, %.3f per cycle (full rate %.1f, limit %.0f%% of it)",
+                              tally.total(tally.clear_writes), tally.cycles, rate, FULL_RATE,
+                              100.0 * (1.0 - CLEAR_RATE_SPAN)));
+      if (rate < (1.0 - CLEAR_RATE_SPAN) * FULL_RATE) begin
+        epm_log::error($sformatf("the clear made %.3f zero writes per cycle on an idle block", rate));
+      end
+      env.finish();
+    endtask
+
+    virtual task run();
+      int             rate;
+      int             window;
+      int             reads_before;
+      real            expected;
+      real            seen;
+      epm_ext_state_e state;
+      int             owner;
+      bit             dirty;
+      rate   = plusarg_int("clear_rate", 0);
+      window = plusarg_int("clear_window", 8192);
+      use_queues();
+      saturating_setup(-1);
+      env.bring_up();
+      start_tally();
+      if (plusarg_int("clear_idle", 0) != 0) begin
+        idle_clear(window);
+        return;
+      end
+      saturate(4, 100, rate);
+      env.wait_cycles(3000);
+
+      reads_before = env.sb.reads_checked;
+      tally.reset();
+      tally.counting = 1'b1;
+      env.wait_cycles(window);
+      tally.counting = 1'b0;
+      noise_on(1'b0);
+
+      expected = real'(rate) * tally.cycles / RATE_PERIOD;
+      seen     = real'(tally.total(tally.clear_writes));
+      epm_log::info($sformatf("background clear under saturating reads: %0d zero writes at the PHY in %0d cycles, expected %.1f at MIN_RATE %0d (within %.0f%%), host reads %.3f lines per cycle",
+                              tally.total(tally.clear_writes), tally.cycles, expected, rate,
+                              100.0 * CLEAR_RATE_SPAN,
+                              real'(env.sb.reads_checked - reads_before) / tally.cycles));
+      if (rate == 0 && seen != 0.0) begin
+        epm_log::error($sformatf("the clear advanced by %0.0f zero writes with MIN_RATE 0", seen));
+      end
+      if (rate != 0 && (seen < (1.0 - CLEAR_RATE_SPAN) * expected ||
+                        seen > (1.0 + CLEAR_RATE_SPAN) * expected)) begin
+        epm_log::error($sformatf("the clear made %0.0f zero writes, expected %.1f within %.0f%%",
+                                 seen, expected, 100.0 * CLEAR_RATE_SPAN));
+      end
+
+      // Every extent is still being cleared
+      foreach (env.mem_hosts[index]) begin
+        env.fw.extent_state(own_extent(mem(index)), state, owner, dirty);
+        if (state != EXT_CLEARING) begin
+          epm_log::error($sformatf("extent %0d is %s, expected still Clearing",
+                                   own_extent(mem(index)), state.name()));
+        end
+      end
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // Latency-class read next to a write held for its clear region
+  // ==========================================================================
+
+  // A write to a region the clear has not reached waits for that region.
+  // A latency-class read of the same host to a cleared line must not wait
+  // with it, and a latency-class read of the written line must return the
+  // write's data, which the scoreboard checks. Option: +held_lat=1 holds a
+  // latency-class write instead of a bandwidth-class one.
+  class epm_test_held_write extends epm_perf_test;
+    localparam int HELD_MIN_CYCLES = 200;
+    localparam int FAR_REGION      = 3000;
+
+    function new(input epm_env env);
+      super.new(env);
+    endfunction
+
+    virtual task run();
+      int          host;
+      bit          found;
+      real         front;
+      real         back;
+      real         total;
+      int          refresh;
+      int          writes;
+      real         idle;
+      epm_class_e  cls;
+      epm_host_req write;
+      epm_host_req other;
+      epm_host_req same;
+      real         held;
+      real         waited;
+      cls = plusarg_int("held_lat", 0) != 0 ? CLASS_LAT : CLASS_BW;
+      use_queues();
+      env.bring_up();
+      host = mem(0);
+      clear_regions(host, 0, 4);
+      env.wait_quiet();
+      env.wait_cycles(2000);
+
+      idle = 0.0;
+      for (int round = 0; round < 4; round++) begin
+        idle_read(host, CLASS_LAT, closed_bank_line(0, round), found, front, back, total, refresh,
+                  writes);
+        if (found && refresh == 0 && total > idle) idle = total;
+        env.wait_cycles(400);
+      end
+
+      for (int trial = 0; trial < 3; trial++) begin
+        write = send(host, OPC_WRITE, cls, own_line(FAR_REGION + trial, 5 + trial));
+        other = send(host, OPC_READ, CLASS_LAT, own_line(1 + trial % 3, 100 + 16 * trial));
+        same  = send(host, OPC_READ, CLASS_LAT, write.addr);
+        wait_answer(write, 60000);
+        wait_answer(other);
+        wait_answer(same);
+        held   = (answer_time(write) - write.sent) / CORE_PERIOD_PS;
+        waited = (answer_time(other) - HOST_PERIOD_PS - other.sent) / CORE_PERIOD_PS;
+        epm_log::info($sformatf("%s write to uncleared region %0d completed after %.1f cycles; latency-class read of a cleared line took %.1f cycles (idle %.1f, limit %.0f over idle)",
+                                cls == CLASS_LAT ? "latency-class" : "bandwidth-class",
+                                FAR_REGION + trial, held, waited, idle, MAX_OVER_IDLE));
+        if (held < HELD_MIN_CYCLES) begin
+          epm_log::error($sformatf("write to region %0d completed after %.1f cycles, so it was not held for a clear",
+                                   FAR_REGION + trial, held));
+        end
+        if (answer_time(other) >= answer_time(write) || waited - idle > MAX_OVER_IDLE) begin
+          epm_log::error($sformatf("latency-class read waited %.1f cycles behind the held %s write",
+                                   waited, cls == CLASS_LAT ? "latency-class" : "bandwidth-class"));
+        end
+        env.wait_cycles(500);
+      end
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // Selection
+  // ==========================================================================
+
+  function automatic epm_test make_test(input string name, input epm_env env);
+    epm_test_latency         latency;
+    epm_test_bandwidth       bandwidth;
+    epm_test_bandwidth_mixed bandwidth_mixed;
+    epm_test_lat_load        lat_load;
+    epm_test_clear_rate      clear_rate;
+    epm_test_held_write      held_write;
+    case (name)
+      "latency": begin
+        latency = new(env);
+        return latency;
+      end
+      "bandwidth": begin
+        bandwidth = new(env);
+        return bandwidth;
+      end
+      "bandwidth_mixed": begin
+        bandwidth_mixed = new(env);
+        return bandwidth_mixed;
+      end
+      "lat_load": begin
+        lat_load = new(env);
+        return lat_load;
+      end
+      "clear_rate": begin
+        clear_rate = new(env);
+        return clear_rate;
+      end
+      "held_write": begin
+        held_write = new(env);
+        return held_write;
+      end
+      default: return null;
+    endcase
+  endfunction
+
+endpackage

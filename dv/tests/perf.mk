@@ -1,0 +1,66 @@
+# ============================================================================
+# perf.mk  Measured targets and background clear rate
+# ============================================================================
+
+# ---- Idle closed-bank latency ----
+TOP_TESTS += direct_latency
+direct_latency_BUILD := direct
+direct_latency_ARGS  := +test=latency +verilator+seed+7707 $(TOP_RUN)
+
+TOP_TESTS += switched_latency
+switched_latency_BUILD := switched
+switched_latency_ARGS  := +test=latency +verilator+seed+7708 $(TOP_RUN)
+
+# ---- Bandwidth ----
+TOP_TESTS += direct_bandwidth
+direct_bandwidth_BUILD := direct
+direct_bandwidth_ARGS  := +test=bandwidth +verilator+seed+8808 $(TOP_RUN)
+# Known failure: random-read bandwidth is far under the 80% target (README)
+direct_bandwidth_XFAIL := 1
+
+TOP_TESTS += direct_bandwidth_mixed
+direct_bandwidth_mixed_BUILD := direct
+direct_bandwidth_mixed_ARGS  := +test=bandwidth_mixed +verilator+seed+8809 $(TOP_RUN)
+
+# ---- Latency class under load ----
+TOP_TESTS += direct_lat_load_same_bank
+direct_lat_load_same_bank_BUILD := direct
+direct_lat_load_same_bank_ARGS  := +test=lat_load +verilator+seed+6101 $(TOP_RUN)
+
+TOP_TESTS += direct_lat_load_all_bank
+direct_lat_load_all_bank_BUILD := direct
+direct_lat_load_all_bank_ARGS  := +test=lat_load +lat_refresh=all +verilator+seed+6102 $(TOP_RUN)
+
+TOP_TESTS += direct_lat_load_hot
+direct_lat_load_hot_BUILD := direct
+direct_lat_load_hot_ARGS  := +test=lat_load +lat_hot=1 +verilator+seed+6103 $(TOP_RUN)
+
+TOP_TESTS += switched_lat_load_same_bank
+switched_lat_load_same_bank_BUILD := switched
+switched_lat_load_same_bank_ARGS  := +test=lat_load +verilator+seed+6201 $(TOP_RUN)
+
+TOP_TESTS += switched_lat_load_all_bank
+switched_lat_load_all_bank_BUILD := switched
+switched_lat_load_all_bank_ARGS  := +test=lat_load +lat_refresh=all +verilator+seed+6202 $(TOP_RUN)
+
+# ---- Background clear ----
+TOP_TESTS += direct_clear_idle
+direct_clear_idle_BUILD := direct
+direct_clear_idle_ARGS  := +test=clear_rate +clear_idle=1 +clear_window=4096 +verilator+seed+5300 $(TOP_RUN)
+
+TOP_TESTS += direct_clear_starved
+direct_clear_starved_BUILD := direct
+direct_clear_starved_ARGS  := +test=clear_rate +clear_rate=0 +verilator+seed+5301 $(TOP_RUN)
+
+TOP_TESTS += direct_clear_rate
+direct_clear_rate_BUILD := direct
+direct_clear_rate_ARGS  := +test=clear_rate +clear_rate=128 +verilator+seed+5302 $(TOP_RUN)
+
+# ---- Second review, case R2-6 ----
+TOP_TESTS += direct_held_write_bw
+direct_held_write_bw_BUILD := direct
+direct_held_write_bw_ARGS  := +test=held_write +verilator+seed+5401 $(TOP_RUN)
+
+TOP_TESTS += direct_held_write_lat
+direct_held_write_lat_BUILD := direct
+direct_held_write_lat_ARGS  := +test=held_write +held_lat=1 +verilator+seed+5402 $(TOP_RUN)
