@@ -225,7 +225,7 @@ package epm_tests_perf_pkg;
 
     task program_clear_rate(input int rate);
       env.apb.write(REG_CLEAR_RATE, 32'(rate));
-      epm_log::info($sformatf("CLEAR_RATE.MIN_RATE set to %0d grants per %0d cycles", rate,
+      epm_log::info($sformatf("CLEAR_RATE.MIN_RATE set to %0d zero writes per %0d cycles", rate,
                               RATE_PERIOD));
     endtask
 
