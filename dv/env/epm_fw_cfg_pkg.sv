@@ -165,9 +165,11 @@ package epm_fw_cfg_pkg;
     // The commit lands between two requests; the testbench changes no
     // ranges of a host with requests in flight.
     task commit();
+      model.commit_begin($realtime);
       apb.write(REG_COMMIT, 32'h1);
       foreach (shadow_range[host, number]) model.set_range(host, number, shadow_range[host][number]);
       foreach (shadow_lat[host]) model.set_lat_enable(host, shadow_lat[host]);
+      model.commit_end($realtime);
     endtask
 
     // Live in the switched build; hosts at or above it are malformed

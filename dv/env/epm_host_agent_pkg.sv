@@ -100,6 +100,8 @@ package epm_host_agent_pkg;
     epm_host_req        waiting     [LANES_MAX];
     epm_host_req        urgent      [$];
     bit                 paused;
+    // Hosts that grant no response credits for now
+    bit                 withhold    [MAX_HOSTS];
 
     // ---- Observations ----
     int                 sent_count;
@@ -310,7 +312,7 @@ package epm_host_agent_pkg;
       if (stall_left > 0) return;
       for (int step = 0; step < MAX_HOSTS; step++) begin
         host = (grant_next[lane] + step) % MAX_HOSTS;
-        if (rsp_to_grant[lane][host] > 0) begin
+        if (rsp_to_grant[lane][host] > 0 && !withhold[host]) begin
           vif[lane].cb.rsp_credit_valid <= 1'b1;
           vif[lane].cb.rsp_credit_host  <= epm_host_t'(host);
           rsp_to_grant[lane][host]--;

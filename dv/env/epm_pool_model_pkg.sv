@@ -15,6 +15,9 @@ package epm_pool_model_pkg;
   localparam int STREAM_CLEAR = -1;
   localparam int STREAM_NONE  = -2;
 
+  // Time from the start of an extent command's APB write to its effect
+  localparam realtime COMMAND_MARGIN_PS = 16 * CORE_PERIOD_PS;
+
   function automatic int stream_of(input int host, input int lane, input epm_class_e cls);
     return (host * LANES_MAX + lane) * 2 + int'(cls);
   endfunction
@@ -48,6 +51,14 @@ package epm_pool_model_pkg;
     realtime from_lo;
     realtime from_hi;
     int      owner;
+  endclass
+
+  // Committed decode settings, live at some time in [live_from, live_to]
+  class epm_config_rec;
+    realtime    live_from;
+    realtime    live_to;
+    epm_range_t ranges    [MAX_HOSTS][RANGES];
+    bit         lat_enable[MAX_HOSTS];
   endclass
 
   // Outcome of the static checks of one request
@@ -89,6 +100,10 @@ package epm_pool_model_pkg;
     // ---- Memory image ----
     epm_line_state  lines     [epm_dline_t];
 
+    // ---- Settings replaced by commits, and when the live ones began ----
+    epm_config_rec  configs   [$];
+    realtime        config_from;
+
     function new(input int hosts = DIRECT_PORTS);
       build_hosts = hosts;
       core_reset(0.0);
@@ -119,7 +134,9 @@ package epm_pool_model_pkg;
         ext_epochs[extent].push_back(epoch);
       end
       lines.delete();
-      cmd_busy = 1'b0;
+      cmd_busy    = 1'b0;
+      configs.delete();
+      config_from = now;
     endfunction
 
     function void set_range(input int host, input int range, input epm_range_t value);
@@ -249,7 +266,8 @@ package epm_pool_model_pkg;
     // Static checks 1 to 6 of a message; tag and extent state are judged by
     // the scoreboard and by access_window
     function epm_decode_t decode(input int host, input logic [OPC_W-1:0] opcode,
-                                 input epm_class_e cls, input epm_haddr_t addr);
+                                 input epm_class_e cls, input epm_haddr_t addr,
+                                 input epm_config_rec settings = null);
       epm_decode_t            result;
       logic [HOST_EXT_W-1:0]  unit;
       logic [HOST_EXT_W:0]    offset;
@@ -257,11 +275,12 @@ package epm_pool_model_pkg;
       epm_range_t             range;
       result = '{malformed: 1'b0, hit: 1'b0, range: -1, past_end: 1'b0, extent: '0, dline: '0};
       if (opcode != OPC_READ && opcode != OPC_WRITE) result.malformed = 1'b1;
-      if (cls == CLASS_LAT && !lat_enable[host]) result.malformed = 1'b1;
+      if (cls == CLASS_LAT && !(settings != null ? settings.lat_enable[host] : lat_enable[host]))
+        result.malformed = 1'b1;
       if (host >= host_count) result.malformed = 1'b1;
       unit = haddr_unit(addr);
       for (int number = 0; number < RANGES && !result.hit; number++) begin
-        range  = ranges[host][number];
+        range  = settings != null ? settings.ranges[host][number] : ranges[host][number];
         offset = {1'b0, unit} - {1'b0, range.base};
         if (range.valid && unit >= range.base && offset < (HOST_EXT_W + 1)'(range.count)) begin
           result.hit   = 1'b1;
@@ -288,10 +307,23 @@ package epm_pool_model_pkg;
         ending = (number + 1 < ext_epochs[extent].size()) ?
             ext_epochs[extent][number+1].from_hi : NEVER;
         if (epoch.from_lo <= last && ending >= first) begin
-          if (epoch.owner == host) ok = 1'b1;
+          if (epoch.owner == host && !sent_after_release(extent, number, first)) ok = 1'b1;
           else refused = 1'b1;
         end
       end
+    endfunction
+
+    // The extent is Draining from the Release or Reassign that follows an
+    // owned epoch, so a request of the old owner sent once that command has
+    // been written fails step 7. The margin covers the APB write, which the
+    // epoch start precedes.
+    function bit sent_after_release(input int extent, input int number, input realtime sent);
+      epm_ext_epoch next;
+      if (number + 1 >= ext_epochs[extent].size()) return 1'b0;
+      next = ext_epochs[extent][number+1];
+      if (ext_epochs[extent][number].owner < 0 || next.owner == ext_epochs[extent][number].owner)
+        return 1'b0;
+      return sent > next.from_lo + COMMAND_MARGIN_PS;
     endfunction
 
     // ========================================================================
@@ -398,6 +430,7 @@ package epm_pool_model_pkg;
     static function bit ordered_after(input epm_write_rec later, input epm_write_rec earlier);
       if (later.optional) return 1'b0;
       if (later.is_clear && earlier.is_clear) return later.sent > earlier.sent;
+      if (later.is_clear && pooled_across(later, earlier.owner, earlier.done)) return 1'b0;
       if (later.is_clear) return !after_clear(later, earlier.owner, earlier.sent);
       if (earlier.is_clear) return after_clear(earlier, later.owner, later.sent);
       if (later.sent > earlier.done) return 1'b1;
@@ -405,8 +438,17 @@ package epm_pool_model_pkg;
     endfunction
 
     // Could be admitted before a read sent at sent and answered at answered
+    // A request of the clear's owner that waits in the pool through a
+    // release may be admitted under the owner's next ownership, after the
+    // clear has begun.
+    static function bit pooled_across(input epm_write_rec clear, input int host,
+                                      input realtime answered);
+      return host == clear.owner && answered > clear.sent;
+    endfunction
+
     static function bit maybe_before(input epm_write_rec write, input realtime sent,
                                      input realtime answered, input int stream);
+      if (write.is_clear && pooled_across(write, stream_host(stream), answered)) return 1'b1;
       if (write.is_clear) return ordered_before(write, sent, stream);
       if (write.sent >= answered) return 1'b0;
       return !(write.stream >= 0 && write.stream == stream && write.sent > sent);
@@ -456,6 +498,8 @@ package epm_pool_model_pkg;
       for (int index = state.writes.size() - 1; index >= 0; index--) begin
         hidden = 1'b0;
         foreach (state.writes[other]) begin
+          // A clear hides nothing from a read sent before its command
+          if (state.writes[other].is_clear && oldest <= state.writes[other].sent) continue;
           if (other != index && ordered_after(state.writes[other], state.writes[index]) &&
               ordered_before(state.writes[other], oldest, STREAM_NONE)) begin
             hidden = 1'b1;
@@ -493,6 +537,43 @@ package epm_pool_model_pkg;
     function void written_lines(ref epm_dline_t keys[$]);
       keys.delete();
       foreach (lines[key]) keys.push_back(key);
+    endfunction
+
+    // ========================================================================
+    // Shadow commit
+    // ========================================================================
+
+    // Called before the COMMIT write: the live settings are kept, since a
+    // request in flight may still be decoded with them.
+    function void commit_begin(input realtime now);
+      epm_config_rec old;
+      old       = new();
+      old.live_from = config_from;
+      old.live_to   = NEVER;
+      old.ranges     = ranges;
+      old.lat_enable = lat_enable;
+      configs.push_back(old);
+      config_from = now;
+    endfunction
+
+    // Called once the new settings are in the model, after the write
+    function void commit_end(input realtime now);
+      if (configs.size() != 0) configs[$].live_to = now;
+    endfunction
+
+    // Every decode a request live in [first, last] may have had, one per
+    // setting that could have been applied in that window
+    function void decode_choices(input int host, input logic [OPC_W-1:0] opcode,
+                                 input epm_class_e cls, input epm_haddr_t addr,
+                                 input realtime first, input realtime last,
+                                 ref epm_decode_t choices[$]);
+      choices.delete();
+      foreach (configs[index]) begin
+        if (configs[index].live_from <= last && configs[index].live_to >= first) begin
+          choices.push_back(decode(host, opcode, cls, addr, configs[index]));
+        end
+      end
+      if (config_from <= last) choices.push_back(decode(host, opcode, cls, addr));
     endfunction
 
   endclass

@@ -22,6 +22,14 @@ package epm_scoreboard_pkg;
     epm_write_rec write;
   endclass
 
+  // Latency of one OK read as the host saw it
+  typedef struct {
+    int      host;
+    int      lane;
+    realtime sent;
+    realtime answered;
+  } epm_lat_rec_t;
+
   class epm_sentinel;
     int             sc;
     epm_dram_addr_t dram;
@@ -63,6 +71,11 @@ package epm_scoreboard_pkg;
     realtime       read_latency_sum[2];
     realtime       read_latency_max[2];
     int            read_latency_count[2];
+    int            commit_caught;
+    int            host_answered[MAX_HOSTS];
+    int            hint_count   [MAX_HOSTS][4];
+    bit            keep_samples;
+    epm_lat_rec_t  lat_samples  [$];
 
     bit            trace;
 
@@ -86,6 +99,10 @@ package epm_scoreboard_pkg;
       poison_seen     = 0;
       last_response   = 0.0;
       foreach (status_count[index]) status_count[index] = 0;
+      commit_caught   = 0;
+      foreach (host_answered[host]) host_answered[host] = 0;
+      foreach (hint_count[host, hint]) hint_count[host][hint] = 0;
+      lat_samples.delete();
       for (int cls = 0; cls < 2; cls++) begin
         read_latency_sum[cls]   = 0.0;
         read_latency_max[cls]   = 0.0;
@@ -162,6 +179,8 @@ package epm_scoreboard_pkg;
         epm_log::error($sformatf("port %0d response carries host %0d", port, host));
         host = port;
       end
+      host_answered[host]++;
+      hint_count[host][rsp.hint]++;
 
       // Malformed answers are matched first, since their tag may be in flight
       if (malformed[host][rsp.tag].size() != 0 &&
@@ -175,6 +194,7 @@ package epm_scoreboard_pkg;
         if (rsp.opcode != item.req.opcode) begin
           epm_log::error($sformatf("%s: response opcode %0d", what, rsp.opcode));
         end
+        if (check_choices(item, rsp, now, what)) return;
         if (rsp.status != STS_MALFORMED) begin
           epm_log::error($sformatf("%s: status %s, expected MALFORMED", what, rsp.status.name()));
         end
@@ -198,6 +218,7 @@ package epm_scoreboard_pkg;
       if (rsp.opcode != item.req.opcode) begin
         epm_log::error($sformatf("%s: response opcode %0d", what, rsp.opcode));
       end
+      if (check_choices(item, rsp, now, what)) return;
       check_outcome(item, rsp, now, what);
     endfunction
 
@@ -243,6 +264,7 @@ package epm_scoreboard_pkg;
       read_latency_sum[cls] += now - item.req.sent;
       read_latency_count[cls]++;
       if (now - item.req.sent > read_latency_max[cls]) read_latency_max[cls] = now - item.req.sent;
+      if (keep_samples) lat_samples.push_back('{item.host, item.req.lane, item.req.sent, now});
       if (poisoned.exists(item.decode.dline)) begin
         if (!rsp.poison) epm_log::error({what, ": uncorrectable line returned without poison"});
         else poison_seen++;
@@ -360,6 +382,72 @@ package epm_scoreboard_pkg;
                                    dline_text(keys[index]), describe_data(stored, '{value})));
         end
       end
+    endfunction
+
+    // ========================================================================
+    // Requests that a shadow commit may have caught
+    // ========================================================================
+
+    static function bit same_decode(input epm_decode_t first, input epm_decode_t second);
+      return first.malformed == second.malformed && first.hit == second.hit &&
+          first.past_end == second.past_end && first.extent == second.extent &&
+          first.dline == second.dline;
+    endfunction
+
+    // Whether the response fits one decode wholly
+    local function bit choice_fits(input epm_pending item, input epm_decode_t choice,
+                                   input epm_rsp_msg_t rsp, input realtime now);
+      bit        ok;
+      bit        refused;
+      epm_line_t values[$];
+      bit        empty;
+      empty = rsp.data == '0 && !rsp.poison;
+      if (choice.malformed) return rsp.status == STS_MALFORMED && empty;
+      if (!choice.hit || choice.past_end) return rsp.status == STS_ACCESS && empty;
+      model.access_window(int'(choice.extent), item.host, item.req.sent, now, ok, refused);
+      if (rsp.status == STS_ACCESS) return refused && empty;
+      if (rsp.status != STS_OK || !ok) return 1'b0;
+      if (item.req.opcode == OPC_WRITE) return empty;
+      if (poisoned.exists(choice.dline)) return rsp.poison;
+      if (rsp.poison) return 1'b0;
+      model.legal_values(choice.dline, item.req.sent, now, item.stream, values);
+      foreach (values[index]) if (values[index] == rsp.data) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // A request live across a commit is checked against every decode it may
+    // have had; returns 0 when there was only one, for the usual checks.
+    local function bit check_choices(input epm_pending item, input epm_rsp_msg_t rsp,
+                                     input realtime now, input string what);
+      epm_decode_t choices[$];
+      bit          differ;
+      bit          fits;
+      model.decode_choices(item.host, item.req.opcode, item.req.cls, item.req.addr, item.req.sent,
+                           now, choices);
+      differ = 1'b0;
+      foreach (choices[index]) differ |= !same_decode(choices[index], item.decode);
+      if (!differ) return 1'b0;
+      commit_caught++;
+      fits = 1'b0;
+      foreach (choices[index]) fits |= choice_fits(item, choices[index], rsp, now);
+      if (!fits) begin
+        epm_log::error($sformatf("%s: %s response fits neither the old nor the new settings (%0d decodes)",
+                                 what, rsp.status.name(), choices.size()));
+      end
+      if (item.read_open) model.read_finished(item.decode.dline, item.req.sent);
+      if (item.req.opcode == OPC_WRITE) begin
+        writes_checked++;
+        // Where the write went is unknown, so it stays optional and never
+        // hides older data.
+        if (item.write != null && rsp.status != STS_OK) begin
+          model.write_cancel(item.decode.dline, item.write);
+        end else if (item.write != null) begin
+          model.write_abandon(item.write);
+        end
+      end else begin
+        reads_checked++;
+      end
+      return 1'b1;
     endfunction
 
     function void in_flight_report();

@@ -34,8 +34,33 @@ package epm_tests_pkg;
       if (!write && data != 0) epm_log::error($sformatf("unmapped 0x%04h read 0x%08h", addr, data));
     endtask
 
+    // A listed register answers without PSLVERR whatever its access type
+    local task expect_no_slverr(input epm_apb_addr_t addr, input string what);
+      logic [31:0] data;
+      bit          slverr;
+      env.apb.transfer(1'b1, addr, 32'hFFFF_FFFF, data, slverr);
+      @(env.apb_vif.cb);
+      if (slverr) epm_log::error($sformatf("write to %s (0x%04h) got PSLVERR, kept for unlisted addresses",
+                                           what, addr));
+    endtask
+
+    local function epm_apb_addr_t bin_addr(input int lane, input int host, input int bin);
+      return REG_HIST_BASE + epm_apb_addr_t'(HIST_LANE_STRIDE * lane + HIST_HOST_STRIDE * host +
+                                             4 * bin);
+    endfunction
+
+    local task expect_interrupt_bit(input int cause, input bit expected);
+      logic [31:0] status;
+      env.apb.read(REG_INT_STATUS, status);
+      if (status[cause] != expected) begin
+        epm_log::error($sformatf("INT_STATUS bit %0d is %0d, expected %0d", cause, status[cause],
+                                 expected));
+      end
+    endtask
+
     virtual task run();
       logic [31:0] data;
+      epm_extres_e result;
       env.power_on();
       env.apb.expect_read(REG_ID, '1, EPM_ID_VALUE, "ID");
 
@@ -59,6 +84,26 @@ package epm_tests_pkg;
       env.apb.expect_read(REG_EXT_STATUS, '1, 32'h0, "EXT_STATUS");
       env.apb.expect_read(REG_SCRUB_CTRL, '1, {RST_SCRUB_INTERVAL, 8'h0}, "SCRUB_CTRL");
       env.apb.expect_read(REG_INT_STATUS, '1, 32'h0, "INT_STATUS");
+      env.apb.expect_read(REG_INT_MASK, '1, 32'h0, "INT_MASK");
+      env.apb.expect_read(REG_CLEAR_RATE, '1, 32'(RST_CLEAR_RATE), "CLEAR_RATE");
+      env.apb.expect_read(REG_SCRUB_RATE, '1, 32'h0, "SCRUB_RATE");
+      env.apb.expect_read(REG_HIST_CTRL, '1, 32'(RST_HIST_SHIFT), "HIST_CTRL");
+      env.apb.expect_read(REG_EXT_SEL, '1, 32'h0, "EXT_SEL");
+      env.apb.expect_read(REG_EXT_INFO, '1, 32'h100, "EXT_INFO of extent 0");
+      env.apb.expect_read(REG_TEMP, '1, 32'h0, "TEMP");
+      env.apb.expect_read(REG_ERR_CE, '1, 32'h0, "ERR_CE");
+      env.apb.expect_read(REG_ERR_MALFORM, '1, 32'h0, "ERR_MALFORM");
+      env.apb.expect_read(REG_FIRST_INFO, '1, 32'h0, "FIRST_INFO");
+      for (int sc = 0; sc < SUBCHANNELS; sc++) begin
+        env.apb.expect_read(fwq_addr(sc, FWQ_DATA_OFS), '1, 32'h0, "FWQ_DATA");
+        env.apb.expect_read(fwq_addr(sc, FWQ_STATUS_OFS), '1, 32'h100, "FWQ_STATUS");
+      end
+      for (int lane = 0; lane < (env.switched ? SWITCHED_LANES : DIRECT_PORTS); lane++) begin
+        for (int host = 0; host < MAX_HOSTS; host += 5) begin
+          env.apb.expect_read(bin_addr(lane, host, 0), '1, 32'h0, "histogram bin 0");
+          env.apb.expect_read(bin_addr(lane, host, BINS - 1), '1, 32'h0, "histogram bin 15");
+        end
+      end
       for (int host = 0; host < env.hosts; host++) begin
         env.apb.expect_read(qos_addr(host, QOS_CTRL_OFS), '1, 32'h0, "QOS_CTRL");
         env.apb.expect_read(qos_addr(host, QOS_TOKEN_OFS), '1, {16'd64, 16'd256}, "QOS_TOKEN");
@@ -86,8 +131,31 @@ package epm_tests_pkg;
       env.apb.write(REG_PHYLAT, {16'h0, RST_WR_LAT, RST_RD_LAT});
 
       // Read-only, write-only and shadowed
-      env.apb.write(REG_ID, 32'h0);
+      expect_no_slverr(REG_ID, "ID");
       env.apb.expect_read(REG_ID, '1, EPM_ID_VALUE, "ID after a write");
+      expect_no_slverr(REG_STATUS, "STATUS");
+      env.apb.expect_read(REG_STATUS, 32'h0000_FF01, 32'h0000_0F00, "STATUS after a write");
+      expect_no_slverr(REG_TEMP, "TEMP");
+      env.apb.expect_read(REG_TEMP, '1, 32'h0, "TEMP after a write");
+      expect_no_slverr(REG_ERR_UE, "ERR_UE");
+      env.apb.expect_read(REG_ERR_UE, '1, 32'h0, "ERR_UE after a write");
+      expect_no_slverr(REG_FIRST_INFO, "FIRST_INFO");
+      env.apb.expect_read(REG_FIRST_INFO, '1, 32'h0, "FIRST_INFO after a write");
+      expect_no_slverr(bin_addr(0, 0, 3), "a histogram bin");
+      env.apb.expect_read(bin_addr(0, 0, 3), '1, 32'h0, "histogram bin after a write");
+      env.apb.expect_read(REG_EXT_CMD, '1, 32'h0, "EXT_CMD reads zero");
+      env.apb.expect_read(REG_ERR_CLEAR, '1, 32'h0, "ERR_CLEAR reads zero");
+      env.apb.expect_read(REG_HIST_CLEAR, '1, 32'h0, "HIST_CLEAR reads zero");
+      env.apb.expect_read(fwq_addr(0, FWQ_PUSH_OFS), '1, 32'h0, "FWQ_PUSH reads zero");
+      env.apb.write(REG_EXT_SEL, 32'hFFFF_FFFF);
+      env.apb.expect_read(REG_EXT_SEL, '1, 32'h0000_01FF, "EXT_SEL unused bits");
+      env.apb.write(REG_EXT_SEL, 32'd0);
+      env.apb.write(REG_HIST_CTRL, 32'hFFFF_FFF5);
+      env.apb.expect_read(REG_HIST_CTRL, '1, 32'h5, "HIST_CTRL unused bits");
+      env.apb.write(REG_HIST_CTRL, 32'(RST_HIST_SHIFT));
+      env.apb.write(qos_addr(env.hosts - 1, QOS_CTRL_OFS), 32'hFFFF_FFFF);
+      env.apb.expect_read(qos_addr(env.hosts - 1, QOS_CTRL_OFS), '1, 32'h3, "QOS_CTRL shadow");
+      env.apb.write(qos_addr(env.hosts - 1, QOS_CTRL_OFS), 32'h0);
       env.apb.write(REG_HOSTS, 32'h7);
       env.apb.expect_read(REG_HOSTS, '1, env.switched ? 32'h7 : 32'd4, "HOSTS");
       env.apb.write(REG_HOSTS, 32'(env.hosts));
@@ -100,6 +168,20 @@ package epm_tests_pkg;
       if (env.apb_vif.irq !== 1'b0) epm_log::error("o_irq set with no status");
       env.apb.write(REG_INT_MASK, 32'h0);
 
+      // Write 1 to clear, raised by an extent command that ends INVALID
+      env.fw.extent_command(EXTCMD_RELEASE, 0, 5, 1'b0, result);
+      expect_interrupt_bit(IRQ_EXTENT, 1'b1);
+      env.apb.write(REG_INT_MASK, 32'(1 << IRQ_EXTENT));
+      env.wait_cycles(2);
+      if (env.apb_vif.irq !== 1'b1) epm_log::error("o_irq low with EXTENT status and mask set");
+      env.apb.write(REG_INT_STATUS, ~32'(1 << IRQ_EXTENT));
+      expect_interrupt_bit(IRQ_EXTENT, 1'b1);
+      env.apb.write(REG_INT_STATUS, 32'(1 << IRQ_EXTENT));
+      expect_interrupt_bit(IRQ_EXTENT, 1'b0);
+      env.wait_cycles(2);
+      if (env.apb_vif.irq !== 1'b0) epm_log::error("o_irq high after EXTENT status was cleared");
+      env.apb.write(REG_INT_MASK, 32'h0);
+
       // Unmapped addresses, including QoS of hosts past the direct build
       expect_slverr(1'b0, 16'h0014);
       expect_slverr(1'b1, 16'h0014);
@@ -109,6 +191,9 @@ package epm_tests_pkg;
         expect_slverr(1'b0, range_addr(4, 0));
       end
       expect_slverr(1'b0, REG_FWQ_BASE + epm_apb_addr_t'(FWQ_STRIDE * SUBCHANNELS));
+      expect_slverr(1'b0, REG_EXT_INFO + 16'h4);
+      expect_slverr(1'b0, bin_addr(env.switched ? SWITCHED_LANES : DIRECT_PORTS, 0, 0));
+      expect_slverr(1'b0, REG_HIST_CLEAR + 16'h4);
       expect_slverr(1'b0, 16'hFFFC);
       env.apb.read(REG_ID, data);
       env.finish();

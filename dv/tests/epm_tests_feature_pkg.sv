@@ -1,0 +1,1138 @@
+// ============================================================================
+// epm_tests_feature_pkg.sv  Extent, credit, commit, QoS and histogram tests
+// ============================================================================
+
+package epm_tests_feature_pkg;
+
+  import epm_pkg::*;
+  import epm_reg_pkg::*;
+  import epm_tb_pkg::*;
+  import epm_pool_model_pkg::*;
+  import epm_scoreboard_pkg::*;
+  import epm_fw_cfg_pkg::*;
+  import epm_host_agent_pkg::*;
+  import epm_env_pkg::*;
+  import epm_test_base_pkg::*;
+
+  localparam int EXT_INFO_STATE_W = 2;
+  localparam int STATUS_CLEARING  = 12;
+
+  // ==========================================================================
+  // Shared steps
+  // ==========================================================================
+
+  virtual class epm_feature_test extends epm_test;
+    function new(input epm_env env);
+      super.new(env);
+    endfunction
+
+    // Extent command written without waiting for its end
+    task command_start(input epm_extcmd_e op, input int host, input int extent, input bit clear,
+                       output epm_extres_e expected);
+      epm_extcmd_t command;
+      command.op     = op;
+      command.clear  = clear;
+      command.host   = epm_host_t'(host);
+      command.extent = epm_extent_id_t'(extent);
+      expected       = env.model.command_start(command, $realtime);
+      env.apb.write(REG_EXT_CMD, {3'h0, clear, 1'b0, 3'(op), 4'h0, epm_host_t'(host), 7'h0,
+                                  epm_extent_id_t'(extent)});
+    endtask
+
+    // Polls EXT_STATUS until the command ends; a command still busy after
+    // the timeout is an error, and the wait goes on.
+    task command_wait(input string what, input epm_extres_e expected, input int timeout_cycles,
+                      output int waited);
+      logic [31:0] status;
+      epm_extres_e result;
+      bit          late;
+      realtime     start;
+      start = $realtime;
+      late  = 1'b0;
+      do begin
+        env.apb.read(REG_EXT_STATUS, status);
+        waited = int'(($realtime - start) / CORE_PERIOD_PS);
+        if (waited > timeout_cycles && !late) begin
+          epm_log::error($sformatf("%s still busy after %0d cycles", what, waited));
+          late = 1'b1;
+        end
+        if (waited > 20 * timeout_cycles + 100000) $fatal(1, "%s never finished", what);
+      end while (status[0]);
+      env.model.command_end($realtime);
+      result = epm_extres_e'(status[7:4]);
+      if (result != expected) begin
+        epm_log::error($sformatf("%s: result %s, expected %s", what, result.name(),
+                                 expected.name()));
+      end
+      epm_log::info($sformatf("%s ended after %0d cycles", what, waited));
+    endtask
+
+    task command(input epm_extcmd_e op, input int host, input int extent, input bit clear,
+                 input int timeout_cycles = 20000);
+      epm_extres_e expected;
+      int          waited;
+      command_start(op, host, extent, clear, expected);
+      command_wait($sformatf("%s of extent %0d for host %0d", op.name(), extent, host), expected,
+                   timeout_cycles, waited);
+      env.fw.check_extent(extent);
+    endtask
+
+    // Response credits granted by the host on top of its usual slots
+    function void grant(input int host, input int count);
+      epm_host_agent agent;
+      agent = env.agent_of(host);
+      for (int slot = 0; slot < count; slot++) begin
+        agent.rsp_to_grant[slot % agent.lanes][host]++;
+      end
+    endfunction
+
+    // Once traffic has stopped every host holds all its request credits
+    task check_credits_home();
+      epm_host_agent agent;
+      env.wait_cycles(400);
+      for (int host = 0; host < env.hosts; host++) begin
+        agent = env.agent_of(host);
+        for (int cls = 0; cls < 2; cls++) begin
+          if (agent.credits[host][cls] != agent.credit_limit[host][cls]) begin
+            epm_log::error($sformatf("host %0d holds %0d %s credits after traffic, expected %0d", host,
+                                     agent.credits[host][cls], cls ? "latency" : "bandwidth",
+                                     agent.credit_limit[host][cls]));
+          end
+        end
+      end
+    endtask
+
+    // Reads on a fixed list of lines of one host
+    function epm_traffic_source line_traffic(input int host, input epm_haddr_t lines[$],
+                                             input int lat_percent);
+      epm_traffic_source traffic;
+      traffic                   = new(env.agent_of(host).port, -1);
+      traffic.read_percent      = 100;
+      traffic.lat_percent       = lat_percent;
+      traffic.error_percent     = 0;
+      traffic.malformed_percent = 0;
+      traffic.idle_percent      = 0;
+      traffic.hot_percent       = 100;
+      traffic.hosts.push_back(host);
+      traffic.hot[host]         = lines;
+      return traffic;
+    endfunction
+
+    // Plain traffic on the own ranges of some hosts, without errors
+    function epm_traffic_source own_traffic(input int port, input int count);
+      epm_traffic_source traffic;
+      traffic                   = new(port, count);
+      traffic.error_percent     = 0;
+      traffic.malformed_percent = 0;
+      traffic.regions           = 4;
+      return traffic;
+    endfunction
+
+    function int tags_held(input int host);
+      int count;
+      count = 0;
+      for (int tag = 0; tag < TAGS; tag++) if (env.agent_of(host).tag_busy[host][tag] != 0) count++;
+      return count;
+    endfunction
+
+    function real mean_latency(input realtime total, input int count);
+      return count == 0 ? 0.0 : total / count / CORE_PERIOD_PS;
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Release with reads in flight
+  // ==========================================================================
+
+  class epm_test_release_reads extends epm_feature_test;
+    function new(input epm_env env);
+      super.new(env);
+    endfunction
+
+    virtual task run();
+      epm_host_agent agent;
+      epm_extres_e   expected;
+      logic [31:0]   info;
+      logic [31:0]   status;
+      int            host;
+      int            extent;
+      int            waited;
+      int            draining;
+      int            late;
+      use_queues();
+      host   = mem(0);
+      extent = own_extent(host);
+      agent  = env.agent_of(host);
+      agent.host_rsp_slots[host] = 8;
+      env.bring_up();
+
+      // Lines written and completed
+      for (int line = 0; line < 64; line++) void'(send(host, OPC_WRITE, CLASS_BW, own_line(0, 5 * line)));
+      env.wait_quiet();
+
+      // Reads in flight while the host takes its responses slowly
+      agent.knobs.hold_min = 20;
+      agent.knobs.hold_max = 60;
+      for (int line = 0; line < 64; line++) begin
+        void'(send(host, OPC_READ, line % 3 == 0 ? CLASS_LAT : CLASS_BW, own_line(0, 5 * line)));
+      end
+      while (queue[agent.port].size() != 0 || agent.has_waiting()) env.wait_cycles(1);
+      env.wait_cycles(10);
+      epm_log::info($sformatf("release with %0d requests in flight", env.sb.outstanding));
+      command_start(EXTCMD_RELEASE, host, extent, 1'b0, expected);
+
+      // Reads sent after the command was written must get ACCESS
+      late = 0;
+      for (int line = 0; line < 8; line++) begin
+        void'(send(host, OPC_READ, CLASS_BW, own_line(1, line)));
+        late++;
+      end
+      env.apb.write(REG_EXT_SEL, 32'(extent));
+      draining = 0;
+      do begin
+        env.apb.read(REG_EXT_INFO, info);
+        env.apb.read(REG_EXT_STATUS, status);
+        if (status[0] && epm_ext_state_e'(info[EXT_INFO_STATE_W-1:0]) == EXT_DRAINING) draining++;
+      end while (status[0] && draining < 4);
+      epm_log::info($sformatf("EXT_INFO read Draining %0d times while the release was busy",
+                              draining));
+      command_wait("release with reads in flight", expected, 20000, waited);
+      env.fw.check_extent(extent);
+      agent.knobs.hold_min = 0;
+      agent.knobs.hold_max = 0;
+      env.wait_quiet();
+
+      // After the release every access by the old owner gets ACCESS
+      for (int line = 0; line < 8; line++) begin
+        void'(send(host, line % 2 ? OPC_WRITE : OPC_READ, CLASS_BW, own_line(0, 5 * line)));
+      end
+      env.wait_quiet();
+
+      // Added again, the extent reads zeros where it was written
+      command(EXTCMD_ADD, host, extent, 1'b0);
+      for (int line = 0; line < 16; line++) void'(send(host, OPC_READ, CLASS_LAT, own_line(0, 5 * line)));
+      env.wait_quiet();
+      check_credits_home();
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // Release not held up by a stalled host
+  // ==========================================================================
+
+  class epm_test_release_stalled extends epm_feature_test;
+    localparam int RELEASE_LIMIT = 4000;
+
+    function new(input epm_env env);
+      super.new(env);
+    endfunction
+
+    virtual task run();
+      epm_host_agent agent;
+      int            stalled;
+      int            other;
+      int            sent_before;
+      use_queues();
+      stalled = mem(0);
+      other   = mem(2);
+      env.setup.host[stalled].qos.read_limit = 9'd4;
+      agent = env.agent_of(stalled);
+      agent.host_rsp_slots[stalled] = 0;
+      env.bring_up();
+
+      for (int line = 0; line < 32; line++) void'(send(other, OPC_WRITE, CLASS_BW, own_line(0, 3 * line)));
+      env.wait_quiet();
+
+      // The stalled host takes no responses and its reads past the limit
+      // wait in the pool.
+      for (int line = 0; line < 48; line++) begin
+        void'(send(stalled, OPC_READ, line % 4 == 0 ? CLASS_LAT : CLASS_BW, own_line(0, line)));
+      end
+      env.wait_cycles(600);
+      epm_log::info($sformatf("stalled host has %0d requests sent", agent.sent_count));
+
+      // Another host releases its extent with reads in flight
+      for (int line = 0; line < 32; line++) void'(send(other, OPC_READ, CLASS_BW, own_line(0, 3 * line)));
+      env.wait_cycles(20);
+      command(EXTCMD_RELEASE, other, own_extent(other), 1'b0, RELEASE_LIMIT);
+
+      // The stalled host's own extent: pooled reads fail at admission
+      command(EXTCMD_RELEASE, stalled, own_extent(stalled), 1'b0, RELEASE_LIMIT);
+
+      // The stalled host resumes and every request is answered
+      grant(stalled, 64);
+      env.wait_quiet();
+      for (int line = 0; line < 4; line++) void'(send(other, OPC_READ, CLASS_BW, own_line(0, line)));
+      env.wait_quiet();
+      check_credits_home();
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // Every tag of a host in flight, and a host without response credits
+  // ==========================================================================
+
+  class epm_test_tags_all extends epm_feature_test;
+    // Allowed growth of another host's mean read latency while one host
+    // holds back its responses
+    localparam real SLOWDOWN_FACTOR = 1.25;
+    localparam real SLOWDOWN_CYCLES = 8.0;
+
+    function new(input epm_env env);
+      super.new(env);
+    endfunction
+
+    task sequential_reads(input int host, input int count, output real mean);
+      epm_host_req req;
+      realtime     total;
+      total = 0.0;
+      for (int index = 0; index < count; index++) begin
+        req = send(host, OPC_READ, CLASS_BW, own_line(0, 37 * index % 1024));
+        wait_answer(req);
+        total += answer_time(req) - req.sent;
+        env.wait_cycles(random.range(5, 40));
+      end
+      mean = mean_latency(total, count);
+    endtask
+
+    virtual task run();
+      epm_host_agent agent;
+      int            holder;
+      int            other;
+      int            reads;
+      int            held;
+      int            waited;
+      real           base_mean;
+      real           held_mean;
+      use_queues();
+      holder = mem(0);
+      other  = mem(2);
+      agent  = env.agent_of(holder);
+      env.bring_up();
+
+      // Lines in the DRAM for both hosts, so that every read takes a read
+      // entry and a DRAM access
+      for (int index = 0; index < TAGS + 32; index++) begin
+        void'(send(holder, OPC_WRITE, CLASS_BW, own_line(1, 7 * index % 1024)));
+      end
+      for (int index = 0; index < 24; index++) void'(send(other, OPC_WRITE, CLASS_BW,
+                                                          own_line(0, 37 * index % 1024)));
+      env.wait_quiet();
+      env.wait_cycles(2000);
+      sequential_reads(other, 24, base_mean);
+
+      // The holder stops granting response credits, then sends reads up to
+      // its read limit and writes, until every tag is in flight
+      agent.withhold[holder] = 1'b1;
+      env.wait_cycles(20);
+      held  = agent.rsp_held[holder];
+      reads = int'(env.setup.host[holder].qos.read_limit);
+      if (reads > TAGS) reads = TAGS;
+      for (int index = 0; index < TAGS + held; index++) begin
+        void'(send(holder, index < reads + held ? OPC_READ : OPC_WRITE,
+                   index % 4 ? CLASS_BW : CLASS_LAT, own_line(1, 7 * index % 1024)));
+      end
+      waited = 0;
+      while (tags_held(holder) < TAGS && waited < 20000) begin
+        env.wait_cycles(10);
+        waited += 10;
+      end
+      epm_log::info($sformatf("host %0d has %0d tags in flight (%0d reads sent after its last %0d credits)",
+                              holder, tags_held(holder), reads, held));
+      if (tags_held(holder) != TAGS) begin
+        epm_log::error($sformatf("host %0d reached only %0d tags in flight", holder,
+                                 tags_held(holder)));
+      end
+      env.wait_cycles(1000);
+
+      // Another host is not slowed by the one that takes no responses
+      sequential_reads(other, 24, held_mean);
+      epm_log::info($sformatf("host %0d mean read latency %.1f cycles alone, %.1f while host %0d holds %0d responses",
+                              other, base_mean, held_mean, holder, TAGS));
+      if (held_mean > base_mean * SLOWDOWN_FACTOR + SLOWDOWN_CYCLES) begin
+        epm_log::error($sformatf("host %0d slowed from %.1f to %.1f cycles by a host without response credits",
+                                 other, base_mean, held_mean));
+      end
+      agent.withhold[holder] = 1'b0;
+      grant(holder, TAGS);
+      env.wait_quiet();
+      check_credits_home();
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // Request credits of every host and class spent and returned
+  // ==========================================================================
+
+  // Reads of many hosts over every lane; a request is only handed to the
+  // driver while its host holds a credit of its class, so that one host
+  // never blocks a lane for the others.
+  class epm_credit_source extends epm_host_source;
+    epm_host_agent agent;
+    int            left[MAX_HOSTS][2];
+    int            next_host;
+    int            made;
+
+    function new(input epm_host_agent agent);
+      this.agent = agent;
+      next_host  = 0;
+      made       = 0;
+      foreach (left[host, cls]) left[host][cls] = 0;
+    endfunction
+
+    virtual function epm_host_req next(input int lane, input realtime now);
+      epm_host_req req;
+      int          host;
+      for (int step = 0; step < 2 * MAX_HOSTS; step++) begin
+        host = (next_host + step / 2) % MAX_HOSTS;
+        for (int cls = 0; cls < 2; cls++) begin
+          if (left[host][cls] == 0 || agent.credits[host][cls] == 0) continue;
+          left[host][cls]--;
+          made++;
+          next_host = (host + 1) % MAX_HOSTS;
+          req       = new(OPC_READ, epm_class_e'(cls),
+                          haddr_make(UNIT_OWN, cls, (13 * made + host) % 1024));
+          req.host  = epm_host_t'(host);
+          return req;
+        end
+      end
+      return null;
+    endfunction
+  endclass
+
+  class epm_test_credits_all extends epm_feature_test;
+    localparam int READ_LIMIT = 2;
+
+    int lowest[MAX_HOSTS][2];
+    bit watching;
+
+    function new(input epm_env env);
+      super.new(env);
+    endfunction
+
+    task watch_credits();
+      epm_host_agent agent;
+      while (watching) begin
+        @(env.ctl.core_cb);
+        for (int host = 0; host < env.hosts; host++) begin
+          agent = env.agent_of(host);
+          for (int cls = 0; cls < 2; cls++) begin
+            if (agent.ready && agent.credits[host][cls] < lowest[host][cls]) begin
+              lowest[host][cls] = agent.credits[host][cls];
+            end
+          end
+        end
+      end
+    endtask
+
+    virtual task run();
+      epm_credit_source sources[DIRECT_PORTS];
+      epm_host_agent    agent;
+      for (int host = 0; host < env.hosts; host++) begin
+        env.setup.host[host].qos.read_limit = 9'(READ_LIMIT);
+        env.agent_of(host).host_rsp_slots[host] = 0;
+      end
+      env.bring_up();
+      foreach (lowest[host, cls]) lowest[host][cls] = 1000;
+      watching = 1'b1;
+      fork
+        watch_credits();
+      join_none
+
+      // More reads of each class than the host has credits. With no
+      // response credits and a read limit, the reads past the limit stay in
+      // the pool and keep their credits; hosts without memory keep theirs
+      // until the error response is sent.
+      for (int port = 0; port < env.ports; port++) begin
+        sources[port]          = new(env.agents[port]);
+        env.agents[port].source = sources[port];
+      end
+      for (int host = 0; host < env.hosts; host++) begin
+        agent = env.agent_of(host);
+        for (int cls = 0; cls < 2; cls++) begin
+          sources[agent.port].left[host][cls] = agent.credit_limit[host][cls] + READ_LIMIT + 2;
+        end
+      end
+      env.wait_cycles(3000);
+      for (int host = 0; host < env.hosts; host++) begin
+        for (int cls = 0; cls < 2; cls++) begin
+          if (lowest[host][cls] != 0) begin
+            epm_log::error($sformatf("host %0d never spent its last %s credit (lowest %0d)", host,
+                                     cls ? "latency" : "bandwidth", lowest[host][cls]));
+          end
+        end
+      end
+
+      // Response credits open, and every credit comes home
+      for (int host = 0; host < env.hosts; host++) grant(host, 96);
+      for (int port = 0; port < env.ports; port++) begin
+        foreach (sources[port].left[host, cls]) begin
+          while (sources[port].left[host][cls] != 0) env.wait_cycles(10);
+        end
+      end
+      env.wait_quiet();
+      watching = 1'b0;
+      check_credits_home();
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // Clear slots, zero reads and demand clear
+  // ==========================================================================
+
+  class epm_test_extent_clear extends epm_feature_test;
+    localparam int OLD_REGION    = 3000;
+    localparam int DEMAND_REGION = 3001;
+
+    function new(input epm_env env);
+      super.new(env);
+    endfunction
+
+    task expect_clearing(input int busy, input string when);
+      logic [31:0] status;
+      env.apb.read(REG_STATUS, status);
+      if ($countones(status[STATUS_CLEARING+:CLEAR_SLOTS]) != busy) begin
+        epm_log::error($sformatf("STATUS.CLEARING 0x%0h %s, expected %0d busy slots",
+                                 status[STATUS_CLEARING+:CLEAR_SLOTS], when, busy));
+      end
+    endtask
+
+    virtual task run();
+      epm_host_req req;
+      epm_dline_t  dline;
+      epm_line_t   stored;
+      int          owner;
+      int          taker;
+      use_queues();
+      owner = mem(1);
+      taker = mem(0);
+      env.bring_up();
+
+      // Four extents clearing after bring-up fill every slot
+      expect_clearing(CLEAR_SLOTS, "after four adds");
+      command(EXTCMD_ADD, mem(2), free_extent(mem(2)), 1'b0);
+      command(EXTCMD_ADD, mem(2), free_extent(mem(2)), 1'b1);
+      expect_clearing(CLEAR_SLOTS, "after two refused adds");
+
+      // A clearing extent moves to another host in its own slot
+      command(EXTCMD_REASSIGN, mem(2), own_extent(mem(3)), 1'b0);
+      expect_clearing(CLEAR_SLOTS, "after a reassign of a clearing extent");
+      command(EXTCMD_RELEASE, mem(3), own_extent(mem(3)), 1'b0);
+      command(EXTCMD_RELEASE, mem(2), own_extent(mem(3)), 1'b0);
+      expect_clearing(CLEAR_SLOTS - 1, "after a release");
+
+      // The old owner's data, far past the background clear
+      for (int line = 0; line < 16; line++) begin
+        void'(send(owner, OPC_WRITE, CLASS_BW, own_line(OLD_REGION, 64 * line)));
+        void'(send(owner, OPC_WRITE, CLASS_BW, own_line(DEMAND_REGION, 64 * line)));
+      end
+      env.wait_quiet();
+      for (int line = 0; line < 16; line++) begin
+        dline = dline_make(epm_extent_id_t'(own_extent(owner)), own_line(DEMAND_REGION, 64 * line));
+        wait_landed(dline, landed_value(dline));
+      end
+
+      // Reassigned with the old owner's reads in flight; the taker reaches
+      // the extent through its foreign range and reads zeros
+      for (int line = 0; line < 16; line++) void'(send(owner, OPC_READ, CLASS_BW,
+                                                       own_line(OLD_REGION, 64 * line)));
+      env.wait_cycles(10);
+      command(EXTCMD_REASSIGN, taker, own_extent(owner), 1'b0);
+      expect_clearing(CLEAR_SLOTS - 1, "after a reassign");
+      for (int line = 0; line < 16; line++) begin
+        void'(send(taker, OPC_READ, line % 2 ? CLASS_LAT : CLASS_BW,
+                   haddr_make(UNIT_FOREIGN, OLD_REGION, 64 * line)));
+        void'(send(owner, OPC_READ, CLASS_BW, own_line(OLD_REGION, 64 * line)));
+      end
+      env.wait_quiet();
+
+      // A write to an uncleared region waits for its demand clear; the rest
+      // of the region then holds zeros in the DRAM as well
+      req = send(taker, OPC_WRITE, CLASS_BW, haddr_make(UNIT_FOREIGN, DEMAND_REGION, 64 * 3 + 1));
+      void'(send(taker, OPC_READ, CLASS_BW, req.addr));
+      for (int line = 0; line < 16; line++) void'(send(taker, OPC_READ, CLASS_LAT,
+                                                       haddr_make(UNIT_FOREIGN, DEMAND_REGION,
+                                                                  64 * line)));
+      env.wait_quiet();
+      env.wait_cycles(2000);
+      for (int line = 0; line < 16; line++) begin
+        dline  = dline_make(epm_extent_id_t'(own_extent(owner)), own_line(DEMAND_REGION, 64 * line));
+        stored = burst_data(env.backdoor.peek(int'(dline_sc(dline)), dline_dram(dline)));
+        if (stored != '0) begin
+          epm_log::error($sformatf("%s holds old data after the demand clear of its region",
+                                   dline_text(dline)));
+        end
+      end
+      env.finish();
+    endtask
+
+    // Value the owner's completed write left in the line
+    function epm_line_t landed_value(input epm_dline_t dline);
+      epm_line_t value;
+      if (!env.model.settled_value(dline, $realtime, value)) value = '0;
+      return value;
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Extent commands under random traffic
+  // ==========================================================================
+
+  class epm_test_extent_traffic extends epm_feature_test;
+    epm_traffic_source traffic[DIRECT_PORTS];
+
+    function new(input epm_env env);
+      super.new(env);
+    endfunction
+
+    virtual task run();
+      epm_host_agent agent;
+      int            host;
+      int            other;
+      int            port;
+      int            extent;
+      int            choice;
+      int            requests;
+      requests = plusarg_int("requests", 2400);
+      env.bring_up();
+
+      // Own lines, and lines of the next owner's extent, which become legal
+      // while that extent is reassigned here
+      for (port = 0; port < env.ports; port++) begin
+        traffic[port]               = own_traffic(port, requests * env.mem_hosts.size() / env.ports);
+        traffic[port].error_percent = 15;
+        traffic[port].idle_percent  = random.range(0, 30);
+      end
+      foreach (env.mem_hosts[index]) begin
+        agent = env.agent_of(mem(index));
+        port  = agent.port;
+        traffic[port].hosts.push_back(mem(index));
+        traffic[port].make_hot(mem(index), 16);
+        for (int line = 0; line < 24; line++) begin
+          traffic[port].errors[mem(index)].push_back(haddr_make(UNIT_FOREIGN, random.range(0, 3),
+                                                                random.range(0, 1023)));
+        end
+      end
+      for (port = 0; port < env.ports; port++) begin
+        env.agents[port].source              = traffic[port];
+        env.agents[port].knobs.rsp_slots     = random.range(4, 24);
+        env.agents[port].knobs.hold_max      = random.range(0, 10);
+      end
+
+      // Commands at random while the traffic runs
+      for (int round = 0; round < 10; round++) begin
+        env.wait_cycles(random.range(800, 2500));
+        host   = mem(random.range(0, env.mem_hosts.size() - 1));
+        other  = env.next_mem_host(host);
+        extent = own_extent(other);
+        choice = random.range(0, 2);
+        epm_log::info($sformatf("round %0d: %0d requests in flight", round, env.sb.outstanding));
+        case (choice)
+          0: begin
+            // Reassign the next owner's extent here, then back
+            command(EXTCMD_REASSIGN, host, extent, 1'b0);
+            env.wait_cycles(random.range(500, 1500));
+            command(EXTCMD_REASSIGN, other, extent, 1'b0);
+          end
+          1: begin
+            command(EXTCMD_RELEASE, host, own_extent(host), 1'b0);
+            env.wait_cycles(random.range(100, 800));
+            command(EXTCMD_ADD, host, own_extent(host), random.range(0, 1));
+          end
+          default: begin
+            // Release naming the wrong owner is refused
+            command(EXTCMD_RELEASE, host, extent, 1'b0);
+          end
+        endcase
+      end
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // Shadow commit under traffic
+  // ==========================================================================
+
+  class epm_test_shadow_commit extends epm_feature_test;
+    localparam int UNIT_A = 'h600;
+    localparam int UNIT_B = 'h700;
+    localparam int UNIT_C = 'h680;
+
+    function new(input epm_env env);
+      super.new(env);
+    endfunction
+
+    // Two ranges swap bases and maps, and a third range and the latency
+    // class come and go together, so a half-applied commit shows as wrong
+    // data or an ACCESS response.
+    function void settings(input int host, input bit swapped);
+      epm_host_setup setup;
+      setup = env.setup.host[host];
+      if (swapped) begin
+        setup.set_range(5, UNIT_B, 1, free_extent(host));
+        setup.set_range(6, UNIT_A, 1, own_extent(host));
+        setup.set_range(7, UNIT_C, 1, own_extent(host));
+      end else begin
+        setup.set_range(5, UNIT_A, 1, own_extent(host));
+        setup.set_range(6, UNIT_B, 1, free_extent(host));
+        setup.ranges[7] = '0;
+      end
+      setup.qos.lat_enable = swapped;
+    endfunction
+
+    virtual task run();
+      epm_traffic_source reader;
+      epm_traffic_source others[DIRECT_PORTS];
+      epm_haddr_t        lines[$];
+      int                host;
+      int                port;
+      int                rounds;
+      use_queues();
+      host   = mem(0);
+      rounds = plusarg_int("commits", 24);
+      env.bring_up();
+
+      // A second extent for the host, in a slot freed by another host
+      command(EXTCMD_RELEASE, mem(3), own_extent(mem(3)), 1'b0);
+      command(EXTCMD_ADD, host, free_extent(host), 1'b0);
+      for (int line = 0; line < 16; line++) begin
+        void'(send(host, OPC_WRITE, CLASS_BW, own_line(0, 8 * line)));
+        void'(send(host, OPC_WRITE, CLASS_BW, haddr_make(UNIT_FREE, 0, 8 * line)));
+      end
+      env.wait_quiet();
+      settings(host, 1'b0);
+      env.fw.program_host(host, env.setup.host[host]);
+      env.fw.commit();
+
+      // Reads of the swapped units, and plain traffic of two other hosts
+      for (int line = 0; line < 16; line++) begin
+        lines.push_back(haddr_make(UNIT_A, 0, 8 * line));
+        lines.push_back(haddr_make(UNIT_B, 0, 8 * line));
+        lines.push_back(haddr_make(UNIT_C, 0, 8 * line));
+      end
+      reader = line_traffic(host, lines, 50);
+      queue[env.agent_of(host).port].items[env.lane_of(host)].delete();
+      env.agent_of(host).source = reader;
+      for (int index = 1; index <= 2; index++) begin
+        port                      = env.agent_of(mem(index)).port;
+        others[port]              = own_traffic(port, -1);
+        others[port].lat_percent  = 0;
+        others[port].hosts.push_back(mem(index));
+        env.agents[port].source = others[port];
+      end
+
+      for (int round = 0; round < rounds; round++) begin
+        env.wait_cycles(random.range(60, 400));
+        settings(host, round % 2 == 0);
+        env.fw.program_host(host, env.setup.host[host]);
+        env.fw.commit();
+      end
+      reader.remaining = 0;
+      foreach (others[index]) if (others[index] != null) others[index].remaining = 0;
+      env.wait_quiet();
+      epm_log::info($sformatf("%0d commits, %0d responses to requests live across a commit",
+                              rounds, env.sb.commit_caught));
+      if (env.sb.commit_caught < rounds) begin
+        epm_log::error($sformatf("only %0d requests were live across a commit", env.sb.commit_caught));
+      end
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // Token buckets
+  // ==========================================================================
+
+  class epm_test_qos_tokens extends epm_feature_test;
+    localparam int  CAP_RATE       = 16;
+    localparam real RATE_TOLERANCE = 0.05;
+    // Latency-class limits over idle, from the specification's targets
+    localparam real LAT_MAX_OVER   = 200.0;
+
+    function new(input epm_env env);
+      super.new(env);
+    endfunction
+
+    function epm_traffic_source saturate(input int host);
+      epm_traffic_source traffic;
+      traffic                   = own_traffic(env.agent_of(host).port, -1);
+      traffic.read_percent      = 100;
+      traffic.lat_percent       = 0;
+      traffic.idle_percent      = 0;
+      traffic.hot_percent       = 0;
+      traffic.regions           = 8;
+      traffic.hosts.push_back(host);
+      env.agent_of(host).source = traffic;
+      return traffic;
+    endfunction
+
+    // Lines answered for host over a window, in lines per core cycle, and
+    // the load hints its responses carried
+    task measure(input int host, input int window, output real rate, output int hints[4]);
+      int start_count;
+      int start_hints[4];
+      start_count = env.sb.host_answered[host];
+      start_hints = env.sb.hint_count[host];
+      env.wait_cycles(window);
+      rate = real'(env.sb.host_answered[host] - start_count) / window;
+      foreach (hints[hint]) hints[hint] = env.sb.hint_count[host][hint] - start_hints[hint];
+    endtask
+
+    // The hint of a response can be bounded from the ports where the pool
+    // and tracker are known to be empty or the host known to be out of
+    // profile.
+    function void check_hints(input int host, input int hints[4], input int lowest,
+                              input string when);
+      int below;
+      below = 0;
+      for (int hint = 0; hint < lowest; hint++) below += hints[hint];
+      epm_log::info($sformatf("host %0d load hints %s: %0d light, %0d moderate, %0d heavy, %0d severe",
+                              host, when, hints[0], hints[1], hints[2], hints[3]));
+      if (below != 0) begin
+        epm_log::error($sformatf("host %0d: %0d responses %s with a load hint below %0d", host,
+                                 below, when, lowest));
+      end
+    endfunction
+
+    task probe(input int host, input int count, output real worst, output int hints[4]);
+      epm_host_req req;
+      real         cycles;
+      int          start_hints[4];
+      start_hints = env.sb.hint_count[host];
+      worst = 0.0;
+      for (int index = 0; index < count; index++) begin
+        req = send(host, OPC_READ, CLASS_LAT, own_line(index % 8, 29 * index % 1024));
+        wait_answer(req);
+        cycles = (answer_time(req) - req.sent) / CORE_PERIOD_PS;
+        if (cycles > worst) worst = cycles;
+        env.wait_cycles(random.range(20, 60));
+      end
+      foreach (hints[hint]) hints[hint] = env.sb.hint_count[host][hint] - start_hints[hint];
+    endtask
+
+    virtual task run();
+      epm_traffic_source capped_traffic;
+      epm_traffic_source free_traffic;
+      int                capped;
+      int                spender;
+      int                prober;
+      int                window;
+      real               rate;
+      real               limit;
+      real               idle_worst;
+      real               load_worst;
+      int                hints[4];
+      int                probe_hints[4];
+      use_queues();
+      capped  = mem(0);
+      spender = mem(1);
+      prober  = mem(2);
+      window  = plusarg_int("qos_window", 8000);
+      env.setup.host[capped].qos.cap_mode    = 1'b1;
+      env.setup.host[capped].qos.token_rate  = 16'(CAP_RATE);
+      env.setup.host[spender].qos.cap_mode   = 1'b0;
+      env.setup.host[spender].qos.token_rate = 16'(CAP_RATE);
+      for (int port = 0; port < env.ports; port++) env.agents[port].knobs.rsp_slots = 32;
+      env.bring_up();
+      limit = real'(CAP_RATE) / 256.0;
+
+      // Cleared regions, so that reads go to the DRAM
+      foreach (env.mem_hosts[index]) begin
+        for (int region = 0; region < 8; region++) begin
+          void'(send(mem(index), OPC_WRITE, CLASS_BW, own_line(region, 0)));
+        end
+      end
+      env.wait_quiet();
+
+      // Lone reads on an idle block: empty pool, full bucket, free tracker
+      probe(prober, 24, idle_worst, hints);
+      check_hints(prober, hints, 0, "on an idle block");
+      if (hints[0] != 24) begin
+        epm_log::error($sformatf("host %0d: %0d of 24 lone reads on an idle block carried a hint other than light",
+                                 prober, 24 - hints[0]));
+      end
+
+      // Capped host alone, after its bucket has emptied
+      capped_traffic = saturate(capped);
+      env.wait_cycles(2000);
+      measure(capped, window, rate, hints);
+      check_hints(capped, hints, 2, "while capped and out of profile");
+      epm_log::info($sformatf("capped host %0d alone: %.4f lines per cycle, programmed %.4f",
+                              capped, rate, limit));
+      if (rate > limit * (1.0 + RATE_TOLERANCE) || rate < limit * (1.0 - RATE_TOLERANCE)) begin
+        epm_log::error($sformatf("capped host %0d ran at %.4f lines per cycle, programmed %.4f",
+                                 capped, rate, limit));
+      end
+      capped_traffic.remaining = 0;
+      env.wait_quiet();
+
+      // Work-conserving host alone uses the idle bandwidth
+      free_traffic = saturate(spender);
+      env.wait_cycles(2000);
+      measure(spender, window / 2, rate, hints);
+      check_hints(spender, hints, 0, "while using idle bandwidth");
+      epm_log::info($sformatf("work-conserving host %0d alone: %.4f lines per cycle, programmed %.4f",
+                              spender, rate, limit));
+      if (rate < 2.0 * limit) begin
+        epm_log::error($sformatf("work-conserving host %0d ran at only %.4f lines per cycle",
+                                 spender, rate));
+      end
+
+      // Both together: the cap holds and a latency-class host keeps its bound
+      capped_traffic.remaining = -1;
+      env.agent_of(capped).source = capped_traffic;
+      env.wait_cycles(1000);
+      fork
+        measure(capped, window / 2, rate, hints);
+        probe(prober, 24, load_worst, probe_hints);
+      join
+      epm_log::info($sformatf("under load: capped host %.4f lines per cycle, latency-class worst %.1f cycles against %.1f idle",
+                              rate, load_worst, idle_worst));
+      if (rate > limit * (1.0 + RATE_TOLERANCE)) begin
+        epm_log::error($sformatf("capped host %0d ran at %.4f lines per cycle beside another host",
+                                 capped, rate));
+      end
+      if (load_worst > idle_worst + LAT_MAX_OVER) begin
+        epm_log::error($sformatf("latency-class read took %.1f cycles under load, idle worst %.1f",
+                                 load_worst, idle_worst));
+      end
+      capped_traffic.remaining = 0;
+      free_traffic.remaining   = 0;
+      env.wait_quiet();
+      check_credits_home();
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // Latency histograms
+  // ==========================================================================
+
+  class epm_test_histogram extends epm_feature_test;
+    localparam int  SHIFT = 4;
+    // Host-side latency less the histogram's, in core cycles: both crossings,
+    // the request beat and the response register. An assumption of the
+    // testbench, since the specification gives no crossing time.
+    localparam real CROSSING_MAX = 24.0;
+
+    function new(input epm_env env);
+      super.new(env);
+    endfunction
+
+    static function int bin_of(input real cycles);
+      int bin;
+      if (cycles < 0.0) return 0;
+      bin = int'($floor(cycles)) >> SHIFT;
+      return bin > BINS - 1 ? BINS - 1 : bin;
+    endfunction
+
+    function epm_apb_addr_t bin_addr(input int lane, input int host, input int bin);
+      return REG_HIST_BASE + epm_apb_addr_t'(HIST_LANE_STRIDE * lane + HIST_HOST_STRIDE * host +
+                                             4 * bin);
+    endfunction
+
+    task read_bins(input int lane, input int host, output int counts[BINS]);
+      logic [31:0] data;
+      for (int bin = 0; bin < BINS; bin++) begin
+        env.apb.read(bin_addr(lane, host, bin), data);
+        counts[bin] = int'(data);
+      end
+    endtask
+
+    function int lanes();
+      return env.switched ? SWITCHED_LANES : DIRECT_PORTS;
+    endfunction
+
+    // Samples of a lane and host live in [after, ...) and answered by now
+    function void pick(input int lane, input int host, input realtime sent_after,
+                       input realtime answered_after, ref epm_lat_rec_t found[$]);
+      found.delete();
+      foreach (env.sb.lat_samples[index]) begin
+        // A direct-build port has one lane, numbered 0 in its agent
+        if ((env.direct ? host : env.sb.lat_samples[index].lane) == lane &&
+            env.sb.lat_samples[index].host == host &&
+            env.sb.lat_samples[index].sent > sent_after &&
+            env.sb.lat_samples[index].answered > answered_after) begin
+          found.push_back(env.sb.lat_samples[index]);
+        end
+      end
+    endfunction
+
+    // Every bin against the host-side samples, each of which may fall
+    // CROSSING_MAX cycles lower in the histogram
+    task check_bins(input int lane, input int host, input string when);
+      epm_lat_rec_t samples[$];
+      int           counts[BINS];
+      int           total;
+      int           low;
+      int           high;
+      real          cycles;
+      read_bins(lane, host, counts);
+      pick(lane, host, 0.0, 0.0, samples);
+      total = 0;
+      foreach (counts[bin]) total += counts[bin];
+      if (total != samples.size()) begin
+        epm_log::error($sformatf("lane %0d host %0d histogram %s holds %0d reads, testbench saw %0d",
+                                 lane, host, when, total, samples.size()));
+      end
+      for (int boundary = 1; boundary < BINS; boundary++) begin
+        low   = 0;
+        high  = 0;
+        total = 0;
+        for (int bin = 0; bin < boundary; bin++) total += counts[bin];
+        foreach (samples[index]) begin
+          cycles = (samples[index].answered - samples[index].sent) / CORE_PERIOD_PS;
+          if (bin_of(cycles) < boundary) low++;
+          if (bin_of(cycles - CROSSING_MAX) < boundary) high++;
+        end
+        if (total < low || total > high) begin
+          epm_log::error($sformatf("lane %0d host %0d histogram %s: %0d reads below bin %0d, testbench allows %0d to %0d",
+                                   lane, host, when, total, boundary, low, high));
+        end
+      end
+      epm_log::info($sformatf("lane %0d host %0d %s: %p", lane, host, when, counts));
+    endtask
+
+    task run_traffic(input int count);
+      epm_traffic_source traffic[DIRECT_PORTS];
+      for (int port = 0; port < env.ports; port++) begin
+        traffic[port]              = own_traffic(port, count);
+        traffic[port].read_percent = 70;
+        env.agents[port].source    = traffic[port];
+      end
+      foreach (env.mem_hosts[index]) traffic[env.agent_of(mem(index)).port].hosts.push_back(mem(index));
+    endtask
+
+    virtual task run();
+      epm_lat_rec_t samples[$];
+      int           counts[BINS];
+      int           total;
+      realtime      clear_start;
+      realtime      clear_end;
+      int           clear_cycles;
+      for (int port = 0; port < env.ports; port++) env.agents[port].knobs.rsp_slots = 32;
+      env.bring_up();
+      env.apb.expect_read(REG_HIST_CTRL, '1, 32'(RST_HIST_SHIFT), "HIST_CTRL");
+      env.apb.write(REG_HIST_CTRL, 32'(SHIFT));
+      clear_cycles = env.switched ? MAX_HOSTS * BINS : BINS;
+      env.apb.write(REG_HIST_CLEAR, 32'h1);
+      env.wait_cycles(clear_cycles + 8);
+      env.sb.keep_samples = 1'b1;
+
+      run_traffic(plusarg_int("requests", 1200));
+      env.wait_quiet();
+      env.wait_cycles(200);
+      for (int lane = 0; lane < lanes(); lane++) begin
+        foreach (env.mem_hosts[index]) begin
+          if (env.direct && mem(index) != lane) continue;
+          check_bins(lane, mem(index), "after traffic");
+        end
+      end
+
+      // Host blocks that saw no reads read zero
+      for (int lane = 0; lane < lanes(); lane++) begin
+        for (int host = 0; host < MAX_HOSTS; host += 3) begin
+          if (env.direct && host == lane) continue;
+          pick(lane, host, 0.0, 0.0, samples);
+          if (samples.size() != 0) continue;
+          read_bins(lane, host, counts);
+          total = 0;
+          foreach (counts[bin]) total += counts[bin];
+          if (total != 0) epm_log::error($sformatf("lane %0d host %0d histogram holds %0d reads, expected none",
+                                                   lane, host, total));
+        end
+      end
+
+      // Cleared under traffic: reads sent after the clear has ended are all
+      // counted, and none answered before it began
+      run_traffic(plusarg_int("requests", 1200));
+      env.wait_cycles(1500);
+      clear_start = $realtime;
+      env.apb.write(REG_HIST_CLEAR, 32'h1);
+      clear_end = $realtime + (clear_cycles + 8) * CORE_PERIOD_PS;
+      env.wait_quiet();
+      env.wait_cycles(200);
+      foreach (env.mem_hosts[index]) begin
+        for (int lane = 0; lane < lanes(); lane++) begin
+          if (env.direct && mem(index) != lane) continue;
+          read_bins(lane, mem(index), counts);
+          total = 0;
+          foreach (counts[bin]) total += counts[bin];
+          pick(lane, mem(index), clear_end, 0.0, samples);
+          if (total < samples.size()) begin
+            epm_log::error($sformatf("lane %0d host %0d: %0d reads counted after the clear, %0d sent after it ended",
+                                     lane, mem(index), total, samples.size()));
+          end
+          pick(lane, mem(index), 0.0, clear_start, samples);
+          if (total > samples.size()) begin
+            epm_log::error($sformatf("lane %0d host %0d: %0d reads counted after the clear, only %0d answered after it began",
+                                     lane, mem(index), total, samples.size()));
+          end
+          epm_log::info($sformatf("lane %0d host %0d: %0d reads counted after a clear under traffic",
+                                  lane, mem(index), total));
+        end
+      end
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // Selection
+  // ==========================================================================
+
+  function automatic epm_test make_test(input string name, input epm_env env);
+    epm_test_release_reads   release_reads;
+    epm_test_release_stalled release_stalled;
+    epm_test_tags_all        tags_all;
+    epm_test_credits_all     credits_all;
+    epm_test_extent_clear    extent_clear;
+    epm_test_extent_traffic  extent_traffic;
+    epm_test_shadow_commit   shadow_commit;
+    epm_test_qos_tokens      qos_tokens;
+    epm_test_histogram       histogram;
+    case (name)
+      "corner_release_reads": begin
+        release_reads = new(env);
+        return release_reads;
+      end
+      "release_stalled": begin
+        release_stalled = new(env);
+        return release_stalled;
+      end
+      "tags_all": begin
+        tags_all = new(env);
+        return tags_all;
+      end
+      "credits_all": begin
+        credits_all = new(env);
+        return credits_all;
+      end
+      "extent_clear": begin
+        extent_clear = new(env);
+        return extent_clear;
+      end
+      "extent_traffic": begin
+        extent_traffic = new(env);
+        return extent_traffic;
+      end
+      "shadow_commit": begin
+        shadow_commit = new(env);
+        return shadow_commit;
+      end
+      "qos_tokens": begin
+        qos_tokens = new(env);
+        return qos_tokens;
+      end
+      "histogram": begin
+        histogram = new(env);
+        return histogram;
+      end
+      default: return null;
+    endcase
+  endfunction
+
+endpackage
