@@ -12,6 +12,7 @@ package epm_test_registry_pkg;
     test = epm_tests_pkg::make_test(name, env);
     if (test == null) test = epm_tests_errlog_pkg::make_test(name, env);
     if (test == null) test = epm_tests_perf_pkg::make_test(name, env);
+    if (test == null) test = epm_tests_feature_pkg::make_test(name, env);
     return test;
   endfunction
 
