@@ -118,22 +118,22 @@ tests are top-level tests of the direct build.
    =====  ===========================================  ==========  ===========================================  ==========================================
    ID     Failing case                                 Severity    Fix                                          Covered by
    =====  ===========================================  ==========  ===========================================  ==========================================
-   R3-1   Host 0 writes to region 4,000 of its         Hang        Open. A Release or Reassign of a Clearing    No test yet
-          Clearing extent E, and the write is held                 extent must send every held write to that
-          while the demanded region is cleared.                    extent back to admission stage B, whose
-          Firmware releases E before the region's                  recheck answers ACCESS. The specification
-          1,024 zero writes are admitted. The clear                must state the outcome of a held write
-          stops, so the region is never cleared, the               when its extent leaves Clearing
+   R3-1   Host 0 writes to region 4,000 of its         Hang        The design answers the held write and the    ``direct_corner_release_held``
+          Clearing extent E, and the write is held                 requests behind it, so only the
+          while the demanded region is cleared.                    specification is open. It must state that
+          Firmware releases E before the region's                  a held write whose extent leaves Clearing
+          1,024 zero writes are admitted. The clear                goes back to stage B, whose recheck
+          stops, so the region is never cleared, the               answers ACCESS
           held write is never rechecked, and every
           later request of host 0 in that class waits
           behind it. After a Reassign the held write
           waits for the new owner's clear instead,
           up to 7 ms
-   R3-2   Four extents are Clearing and firmware       Minor       Open. The specification must say whether     No test yet
+   R3-2   Four extents are Clearing and firmware       Minor       Open. The specification must say whether     ``direct_corner_clear_slots``
           reassigns one of them to another host. The               a Reassign of a Clearing extent keeps its
           specification refuses an Add or Reassign                 slot. The test expects OK, because the
           that needs a fifth slot, and the protocol                extent already holds a slot and needs no
-          models reserve the slot when a Reassign is               fifth one
+          models reserve the slot when a Reassign is               fifth one, and the design answers OK
           accepted, so whether the command ends OK or
           BUSY is not defined
    R3-3   The extent model still has one clear         Unchecked   None in the design. The extent model needs   No model run covers it
@@ -152,11 +152,11 @@ tests are top-level tests of the direct build.
           of 12. The 64 lines of a row sit in one
           bank, so a sequential stream loses a
           quarter of its rate
-   R3-5   tRRD_S 8 and tFAW 40 (both programmable).    Protocol    Open. The ready vector must carry the time   No test yet
-          ACTs to five banks of one rank are picked                of each of the last four ACTs of a rank, and
-          in cycles 0, 2, 4, 6 and 8. At the fifth                 the history must insert its own ACTs among
-          pick the registered state holds only the                 them, or the history must cover a whole
-          first two or three ACTs and the history the              tFAW window
+   R3-5   tRRD_S 8 and tFAW 40 (both programmable).    Protocol    The design keeps tFAW with tFAW at 48, so    ``direct_corner_history_faw``
+          ACTs to five banks of one rank are picked                only the microarchitecture is open. It must
+          in cycles 0, 2, 4, 6 and 8. At the fifth                 say how the ready vector and the history
+          pick the registered state holds only the                 together apply the fourth ACT back when it
+          first two or three ACTs and the history the              is older than the history
           rest. The fifth ACT must wait for clock 40,
           the first ACT plus tFAW, but a single
           earliest slot per rank moved by the history

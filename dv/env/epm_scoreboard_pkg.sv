@@ -190,6 +190,9 @@ package epm_scoreboard_pkg;
       end
       inflight[host][rsp.tag] = null;
       answered_at[host][rsp.tag] = now;
+      item.req.answered   = now;
+      item.req.rsp_status = rsp.status;
+      item.req.rsp_data   = rsp.data;
       outstanding--;
       what = item.req.text();
       if (item.req.lane != lane) begin

@@ -165,6 +165,10 @@ package epm_tb_pkg;
     int               port;
     realtime          sent;
     int               number;
+    // Filled in by the scoreboard when the answer arrives
+    realtime          answered;
+    epm_status_e      rsp_status;
+    epm_line_t        rsp_data;
 
     function new(input logic [OPC_W-1:0] opcode = OPC_READ, input epm_class_e cls = CLASS_BW,
                  input epm_haddr_t addr = '0, input epm_line_t data = '0);
@@ -180,6 +184,9 @@ package epm_tb_pkg;
       port        = -1;
       sent        = 0.0;
       number      = 0;
+      answered    = 0.0;
+      rsp_status  = STS_OK;
+      rsp_data    = '0;
     endfunction
 
     function string text();

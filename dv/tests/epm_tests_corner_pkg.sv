@@ -1,0 +1,2089 @@
+// ============================================================================
+// epm_tests_corner_pkg.sv  Corner, reset, refresh and scheduler tests
+// ============================================================================
+
+package epm_tests_corner_pkg;
+
+  import epm_pkg::*;
+  import epm_reg_pkg::*;
+  import epm_tb_pkg::*;
+  import epm_pool_model_pkg::*;
+  import epm_scoreboard_pkg::*;
+  import epm_fw_cfg_pkg::*;
+  import epm_host_agent_pkg::*;
+  import epm_phy_monitor_pkg::*;
+  import epm_env_pkg::*;
+  import epm_test_base_pkg::*;
+
+  localparam realtime DRAM_PERIOD_PS = CORE_PERIOD_PS / SLOTS;
+
+  // ==========================================================================
+  // PHY command record
+  // ==========================================================================
+
+  class epm_corner_event;
+    int           sc;
+    epm_phy_cmd_t cmd;
+    longint       clock;
+    realtime      at;
+  endclass
+
+  // ==========================================================================
+  // Base of the corner tests
+  // ==========================================================================
+
+  virtual class epm_corner_test extends epm_test;
+    epm_corner_event events[$];
+    bit              watching;
+    bit              watcher_started;
+    longint          dram_now;
+
+    // Registers written before the block is enabled
+    epm_apb_addr_t   early_addr[$];
+    logic [31:0]     early_data[$];
+
+    function new(input epm_env env);
+      super.new(env);
+      watching        = 1'b0;
+      watcher_started = 1'b0;
+      dram_now        = 0;
+
+      // Scheduler tests may run with refresh off, so that a refresh cannot
+      // hide the policy they measure
+      if (plusarg_int("refresh", 1) == 0) env.setup.refresh.enable = 1'b0;
+    endfunction
+
+    // ---- Bring-up ----
+    function void early_write(input epm_apb_addr_t addr, input logic [31:0] data);
+      early_addr.push_back(addr);
+      early_data.push_back(data);
+    endfunction
+
+    task bring_up_early();
+      env.power_on();
+      foreach (early_addr[index]) env.apb.write(early_addr[index], early_data[index]);
+      env.configure();
+      env.wait_ports_ready();
+    endtask
+
+    // ---- PHY command log of every subchannel ----
+    task start_watch();
+      if (!watcher_started) begin
+        watcher_started = 1'b1;
+        fork
+          watch();
+        join_none
+      end
+      events.delete();
+      watching = 1'b1;
+    endtask
+
+    function void stop_watch();
+      watching = 1'b0;
+    endfunction
+
+    local task watch();
+      epm_phy_cmd_t    cmd;
+      epm_corner_event item;
+      forever begin
+        @(env.phy_vif.cb);
+        dram_now += SLOTS;
+        if (!watching) continue;
+        for (int sc = 0; sc < SUBCHANNELS; sc++) begin
+          for (int slot = 0; slot < SLOTS; slot++) begin
+            cmd = env.phy_vif.cb.cmd[sc][slot];
+            if (cmd.cmd == CMD_NOP) continue;
+            item       = new();
+            item.sc    = sc;
+            item.cmd   = cmd;
+            item.clock = dram_now + slot;
+            item.at    = $realtime - CORE_PERIOD_PS + slot * DRAM_PERIOD_PS;
+            events.push_back(item);
+          end
+        end
+      end
+    endtask
+
+    function int count_cmd(input int sc, input epm_cmd_e kind);
+      int count = 0;
+      foreach (events[index]) if (events[index].sc == sc && events[index].cmd.cmd == kind) count++;
+      return count;
+    endfunction
+
+    static function bit at_bank(input epm_phy_cmd_t cmd, input epm_dram_addr_t dram);
+      return cmd.rank == dram.rank && cmd.bg == dram.bg && cmd.bank == dram.bank;
+    endfunction
+
+    // ---- Addresses ----
+    // Line of a region on one subchannel; the two bank bits are XORed with
+    // the row's low bits by the hash
+    static function epm_haddr_t bank_line(input int region, input int sc, input int bank_bits,
+                                          input int col);
+      int line;
+      line = ((bank_bits & 3) << 8) | (((col >> 2) & 15) << 4) | ((sc & 3) << 2) | (col & 3);
+      return haddr_make(UNIT_OWN, region, line);
+    endfunction
+
+    function epm_dline_t own_dline(input int host, input epm_haddr_t addr);
+      return dline_make(epm_extent_id_t'(own_extent(host)), addr);
+    endfunction
+
+    function epm_dram_addr_t own_dram(input int host, input epm_haddr_t addr);
+      return dline_dram(own_dline(host, addr));
+    endfunction
+
+    // ---- Traffic helpers ----
+    // One demand write per region has each region cleared ahead of the walk
+    task clear_regions(input int host, input int regions[$]);
+      epm_host_req writes[$];
+      foreach (regions[index]) begin
+        writes.push_back(send(host, OPC_WRITE, CLASS_BW, own_line(regions[index], 1023)));
+      end
+      foreach (writes[index]) wait_answer(writes[index], 80000);
+    endtask
+
+    // Queued requests all sent, then every answer in
+    task wait_all(input int timeout_cycles = 200000);
+      int  waited;
+      bit  pending;
+      waited = 0;
+      do begin
+        pending = 1'b0;
+        for (int port = 0; port < env.ports; port++) begin
+          if (queue[port] != null && queue[port].size() != 0) pending = 1'b1;
+        end
+        if (pending) env.wait_cycles(1);
+        waited++;
+        if (waited > timeout_cycles) $fatal(1, "queued requests never sent");
+      end while (pending);
+      env.wait_cycles(4);
+      env.wait_quiet(timeout_cycles);
+    endtask
+
+    task wait_sent(input epm_host_req req);
+      int waited;
+      waited = 0;
+      while (req.port < 0) begin
+        env.wait_cycles(1);
+        waited++;
+        if (waited > 20000) $fatal(1, "%s was never sent", req.text());
+      end
+    endtask
+
+    task wait_host_cycles(input int host, input int cycles);
+      int vif_index;
+      vif_index = env.switched ? env.lane_of(host) : env.agent_of(host).port;
+      repeat (cycles) @(env.lane_vif[vif_index].cb);
+    endtask
+
+    function epm_status_e status_of(input epm_host_req req);
+      return req.rsp_status;
+    endfunction
+
+    function epm_line_t data_of(input epm_host_req req);
+      return req.rsp_data;
+    endfunction
+
+    task expect_status(input epm_host_req req, input epm_status_e expected, input string what);
+      wait_answer(req, 40000);
+      if (status_of(req) != expected) begin
+        epm_log::error($sformatf("%s: %s answered %s, expected %s", what, req.text(),
+                                 status_of(req).name(), expected.name()));
+      end
+    endtask
+
+    task expect_data(input epm_host_req req, input epm_line_t expected, input string what);
+      wait_answer(req, 40000);
+      if (data_of(req) != expected) begin
+        epm_log::error($sformatf("%s: %s returned %0h, expected %0h", what, req.text(),
+                                 data_of(req), expected));
+      end
+    endtask
+
+    // Extent command written without waiting for its end
+    task extent_start(input epm_extcmd_e op, input int host, input int extent);
+      epm_extcmd_t command;
+      command.op     = op;
+      command.clear  = 1'b0;
+      command.host   = epm_host_t'(host);
+      command.extent = epm_extent_id_t'(extent);
+      void'(env.model.command_start(command, $realtime));
+      env.apb.write(REG_EXT_CMD, {8'h0, 1'b0, 3'(op), 4'h0, epm_host_t'(host), 7'h0,
+                                  epm_extent_id_t'(extent)});
+    endtask
+
+    task extent_wait(output logic [31:0] status);
+      int polls;
+      polls = 0;
+      do begin
+        env.apb.read(REG_EXT_STATUS, status);
+        polls++;
+        if (polls > 20000) $fatal(1, "extent command never finished");
+      end while (status[0]);
+      env.model.command_end($realtime);
+    endtask
+
+    function int popcount(input logic [31:0] value);
+      int count = 0;
+      for (int bit_index = 0; bit_index < 32; bit_index++) count += value[bit_index];
+      return count;
+    endfunction
+
+    task check_violations(input string what);
+      for (int sc = 0; sc < SUBCHANNELS; sc++) begin
+        if (env.backdoor.violations(sc) != 0) begin
+          epm_log::error($sformatf("%s: DRAM model of subchannel %0d counted %0d violations", what,
+                                   sc, env.backdoor.violations(sc)));
+        end
+      end
+    endtask
+  endclass
+
+  // ==========================================================================
+  // R3-1: release and reassign of a Clearing extent with a held write
+  // ==========================================================================
+
+  class epm_test_release_held extends epm_corner_test;
+    function new(input epm_env env);
+      super.new(env);
+    endfunction
+
+    virtual task run();
+      epm_extres_e result;
+      epm_host_req held;
+      epm_host_req behind;
+      epm_host_req after;
+      use_queues();
+      env.bring_up();
+
+      // A write far ahead of the walk is held while its region is demanded
+      held   = send(mem(0), OPC_WRITE, CLASS_BW, own_line(4000, 5));
+      behind = send(mem(0), OPC_READ, CLASS_BW, own_line(0, 7));
+      env.wait_cycles(60);
+      if (req_item(held) == null) epm_log::error("write to an uncleared region answered at once");
+      env.fw.extent_command(EXTCMD_RELEASE, mem(0), own_extent(mem(0)), 1'b0, result);
+      after = send(mem(0), OPC_READ, CLASS_BW, own_line(0, 9));
+      wait_answer(held, 20000);
+      wait_answer(behind, 20000);
+      expect_status(after, STS_ACCESS, "read after the release");
+
+      // Same with a Reassign to another host
+      held   = send(mem(1), OPC_WRITE, CLASS_BW, own_line(3000, 5));
+      behind = send(mem(1), OPC_WRITE, CLASS_BW, own_line(0, 11));
+      env.wait_cycles(60);
+      if (req_item(held) == null) epm_log::error("write to an uncleared region answered at once");
+      env.fw.extent_command(EXTCMD_REASSIGN, mem(2), own_extent(mem(1)), 1'b0, result);
+      after = send(mem(1), OPC_READ, CLASS_BW, own_line(0, 9));
+      wait_answer(held, 20000);
+      wait_answer(behind, 20000);
+      expect_status(after, STS_ACCESS, "read after the reassign");
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // R3-2: four clear slots, a fifth command and a core reset
+  // ==========================================================================
+
+  class epm_test_clear_slots extends epm_corner_test;
+    function new(input epm_env env);
+      super.new(env);
+    endfunction
+
+    local task expect_clearing(input int expected, input string what);
+      logic [31:0] status;
+      env.apb.read(REG_STATUS, status);
+      if (popcount({28'h0, status[15:12]}) != expected) begin
+        epm_log::error($sformatf("%s: STATUS.CLEARING 0x%0h, expected %0d slots busy", what,
+                                 status[15:12], expected));
+      end
+    endtask
+
+    virtual task run();
+      epm_extres_e result;
+      use_queues();
+      env.bring_up();
+
+      // Every mem host's extent is Clearing
+      expect_clearing(CLEAR_SLOTS, "after bring-up");
+      env.fw.extent_command(EXTCMD_ADD, mem(0), free_extent(mem(0)), 1'b0, result);
+      env.fw.check_extent(free_extent(mem(0)));
+
+      // A Clearing extent keeps its own slot when it is reassigned
+      env.fw.extent_command(EXTCMD_REASSIGN, mem(2), own_extent(mem(1)), 1'b0, result);
+      env.fw.check_extent(own_extent(mem(1)));
+      expect_clearing(CLEAR_SLOTS, "after the reassign");
+
+      // A release frees a slot for the next Add
+      env.fw.extent_command(EXTCMD_RELEASE, mem(2), own_extent(mem(2)), 1'b0, result);
+      expect_clearing(CLEAR_SLOTS - 1, "after the release");
+      env.fw.extent_command(EXTCMD_ADD, mem(0), free_extent(mem(0)), 1'b1, result);
+      env.fw.check_extent(free_extent(mem(0)));
+      expect_clearing(CLEAR_SLOTS, "after the add");
+
+      // Core reset with four slots busy and traffic in flight
+      for (int line = 0; line < 12; line++) begin
+        void'(send(mem(0), OPC_WRITE, CLASS_BW, own_line(0, line)));
+        void'(send(mem(3), OPC_READ, CLASS_LAT, own_line(0, line)));
+      end
+      env.wait_cycles(30);
+      env.core_reset(8);
+      expect_clearing(0, "after the core reset");
+      env.fw.check_extent(free_extent(mem(0)));
+      foreach (env.mem_hosts[index]) env.fw.check_extent(own_extent(mem(index)));
+      env.configure();
+      env.wait_ports_ready();
+      expect_clearing(CLEAR_SLOTS, "after the new bring-up");
+      env.fw.extent_command(EXTCMD_ADD, mem(1), free_extent(mem(1)), 1'b0, result);
+      foreach (env.mem_hosts[index]) begin
+        void'(send(mem(index), OPC_WRITE, CLASS_BW, own_line(0, 3)));
+        void'(send(mem(index), OPC_READ, CLASS_BW, own_line(0, 3)));
+      end
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // R3-4: row-hit reads of one bank at tCCD_L
+  // ==========================================================================
+
+  class epm_test_history_row_hit extends epm_corner_test;
+    function new(input epm_env env);
+      super.new(env);
+    endfunction
+
+    virtual task run();
+      epm_dram_addr_t dram;
+      longint         last;
+      longint         gap;
+      longint         min_gap;
+      int             close;
+      int             reads;
+      longint         t_ccd_l;
+      use_queues();
+      env.agent_of(mem(0)).host_rsp_slots[mem(0)] = 40;
+      env.bring_up();
+      clear_regions(mem(0), '{0});
+      env.wait_cycles(200);
+
+      dram    = own_dram(mem(0), bank_line(0, 0, 0, 0));
+      t_ccd_l = longint'(env.setup.timing.t_ccd_l);
+      start_watch();
+      for (int round = 0; round < 4; round++) begin
+        for (int col = 0; col < 64; col++) begin
+          void'(send(mem(0), OPC_READ, col % 4 == 0 ? CLASS_LAT : CLASS_BW,
+                     bank_line(0, 0, 0, col)));
+        end
+      end
+      wait_all();
+      stop_watch();
+
+      last    = -1;
+      min_gap = 1 << 30;
+      close   = 0;
+      reads   = 0;
+      foreach (events[index]) begin
+        if (events[index].sc != 0 || events[index].cmd.cmd != CMD_RD ||
+            !at_bank(events[index].cmd, dram)) begin
+          continue;
+        end
+        reads++;
+        if (last >= 0) begin
+          gap = events[index].clock - last;
+          if (gap < min_gap) min_gap = gap;
+          if (gap < 16) close++;
+        end
+        last = events[index].clock;
+      end
+      epm_log::info($sformatf("%0d RD to one bank, closest %0d DRAM clocks apart (tCCD_L %0d), %0d pairs under 16 clocks",
+                              reads, min_gap, t_ccd_l, close));
+      if (reads < 200) epm_log::error($sformatf("only %0d RD to the bank", reads));
+      if (min_gap < t_ccd_l) epm_log::error("RD to RD of one bank under tCCD_L");
+      if (close == 0) begin
+        epm_log::error("row-hit RDs of one bank never closer than 16 DRAM clocks: a column pick masks its bank");
+      end
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // R3-5 and the history edge: random row misses under a binding tFAW
+  // ==========================================================================
+
+  class epm_test_history_timing extends epm_corner_test;
+    int edge_clocks;
+    int faw;
+    int write_percent;
+
+    function new(input epm_env env, input int edge_clocks, input int faw, input int write_percent);
+      super.new(env);
+      this.edge_clocks   = edge_clocks;
+      this.faw           = faw;
+      this.write_percent = write_percent;
+    endfunction
+
+    virtual task run();
+      int     regions[$];
+      int     region;
+      longint acts[RANKS][$];
+      longint span;
+      int     binding;
+      int     at_edge;
+      longint last_rd[RANKS][BANK_GROUPS];
+      epm_phy_cmd_t cmd;
+      use_queues();
+      if (faw > 0) env.setup.timing.t_faw = TIM_W'(faw);
+      if (edge_clocks > 0) begin
+        env.setup.timing.t_ccd_l    = TIM_W'(edge_clocks);
+        env.setup.timing.t_rrd_l    = TIM_W'(edge_clocks);
+        env.setup.timing.t_ccd_l_wr = TIM_W'(edge_clocks);
+        env.setup.timing.t_rtp      = TIM_W'(edge_clocks);
+      end
+      env.agent_of(mem(0)).host_rsp_slots[mem(0)] = 40;
+      env.bring_up();
+
+      // Regions 0 to 3 and 16 to 19 give 16 banks of rank 0, two rows each
+      regions = '{0, 1, 2, 3, 16, 17, 18, 19};
+      clear_regions(mem(0), regions);
+      start_watch();
+      for (int count = 0; count < 900; count++) begin
+        region = regions[random.range(0, regions.size() - 1)];
+        void'(send(mem(0), random.chance(write_percent) ? OPC_WRITE : OPC_READ,
+                   random.chance(20) ? CLASS_LAT : CLASS_BW,
+                   bank_line(region, 0, random.range(0, 3), random.range(0, 63))));
+      end
+      wait_all();
+      stop_watch();
+
+      // Fifth ACT of a rank against the fourth one back
+      binding = 0;
+      foreach (events[index]) begin
+        cmd = events[index].cmd;
+        if (events[index].sc != 0 || cmd.cmd != CMD_ACT) continue;
+        acts[cmd.rank].push_back(events[index].clock);
+        if (acts[cmd.rank].size() >= 5) begin
+          span = events[index].clock - acts[cmd.rank][acts[cmd.rank].size()-5];
+          if (span < longint'(env.setup.timing.t_faw)) begin
+            epm_log::error($sformatf("five ACTs of rank %0d within %0d DRAM clocks, tFAW %0d",
+                                     cmd.rank, span, env.setup.timing.t_faw));
+          end
+          if (span < longint'(env.setup.timing.t_faw) + longint'(env.setup.timing.t_rrd_s)) begin
+            binding++;
+          end
+        end
+      end
+
+      // Same-group column pairs at the programmed edge
+      at_edge = 0;
+      foreach (last_rd[rank, group]) last_rd[rank][group] = -1000;
+      foreach (events[index]) begin
+        cmd = events[index].cmd;
+        if (events[index].sc != 0 || cmd.cmd != CMD_RD) continue;
+        if (events[index].clock - last_rd[cmd.rank][cmd.bg] == longint'(env.setup.timing.t_ccd_l)) begin
+          at_edge++;
+        end
+        last_rd[cmd.rank][cmd.bg] = events[index].clock;
+      end
+      epm_log::info($sformatf("%0d ACTs on subchannel 0, %0d within tFAW + tRRD_S of the fourth ACT back, %0d same-group RD pairs at exactly tCCD_L %0d",
+                              acts[0].size() + acts[1].size(), binding, at_edge,
+                              env.setup.timing.t_ccd_l));
+      if (faw > 0 && binding < 10) epm_log::error("the traffic never brought tFAW close to binding");
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // Corner: a same-bank refresh falls due while latency reads wait on it
+  // ==========================================================================
+
+  class epm_test_refresh_lat_wait extends epm_corner_test;
+    function new(input epm_env env);
+      super.new(env);
+    endfunction
+
+    virtual task run();
+      epm_host_req   reads[$];
+      epm_host_req   req;
+      realtime       worst;
+      realtime       latency;
+      int            windows;
+      longint        refi;
+      longint        first;
+      int            paid[BANKS_PER_BG];
+      int            owed_max;
+      int            index_paid;
+      longint        start;
+      int            postpone;
+      epm_phy_cmd_t  cmd;
+      use_queues();
+      postpone                           = 4;
+      env.setup.refresh.same_bank        = 1'b1;
+      env.setup.refresh.t_refi           = REFI_W'(4680);
+      env.setup.refresh.postpone_max     = 4'(postpone);
+      env.bring_up();
+      refi = longint'(env.setup.refresh.t_refi);
+
+      // Rows 0 and 1 of bank index 0 in bank groups 0 and 1 of rank 0
+      clear_regions(mem(0), '{0, 1, 16, 17});
+      env.wait_cycles(500);
+      start_watch();
+      start   = dram_now;
+      windows = 10;
+      worst   = 0.0;
+      while (dram_now - start < longint'(windows) * refi) begin
+        for (int stream = 0; stream < 2; stream++) begin
+          reads.push_back(send(mem(0), OPC_READ, CLASS_LAT,
+                               bank_line(stream ? 16 + random.range(0, 1) : random.range(0, 1), 0,
+                                         stream, random.range(0, 63))));
+        end
+        while (reads.size() != 0) begin
+          req = reads.pop_front();
+          wait_answer(req);
+          latency = req.answered - req.sent;
+          if (latency > worst) worst = latency;
+          if (latency > 300 * CORE_PERIOD_PS) begin
+            epm_log::info($sformatf("slow latency-class read %s: sent %t, answered %t", req.text(),
+                                    req.sent, req.answered));
+          end
+        end
+      end
+      stop_watch();
+
+      // REFsb per bank index of rank 0 on subchannel 0, and the deepest lag
+      // of index 0 behind the programmed rate
+      foreach (paid[index]) paid[index] = 0;
+      owed_max = 0;
+      first    = -1;
+      index_paid = 0;
+      foreach (events[index]) begin
+        cmd = events[index].cmd;
+        if (events[index].sc != 0 || cmd.cmd != CMD_REFSB || cmd.rank != 1'b0) continue;
+        paid[cmd.bank]++;
+        if (cmd.bank == 0) epm_log::info($sformatf("REFsb of rank 0 bank index 0 at %t", events[index].at));
+        if (cmd.bank == 0) begin
+          index_paid++;
+          if (int'((events[index].clock - start) / refi) - index_paid + 1 > owed_max) begin
+            owed_max = int'((events[index].clock - start) / refi) - index_paid + 1;
+          end
+        end
+      end
+      epm_log::info($sformatf("REFsb of rank 0 per bank index over %0d windows: %0d %0d %0d %0d, index 0 at most %0d windows behind; worst latency-class read %.1f cycles",
+                              windows, paid[0], paid[1], paid[2], paid[3], owed_max,
+                              worst / CORE_PERIOD_PS));
+      foreach (paid[index]) begin
+        if (paid[index] < windows - postpone - 1) begin
+          epm_log::error($sformatf("bank index %0d got %0d REFsb in %0d windows, POSTPONE_MAX %0d",
+                                   index, paid[index], windows, postpone));
+        end
+      end
+      if (owed_max > postpone + 1) begin
+        epm_log::error($sformatf("bank index 0 fell %0d windows behind, POSTPONE_MAX %0d", owed_max,
+                                 postpone));
+      end
+      if (worst / CORE_PERIOD_PS > 260.0) begin
+        epm_log::error($sformatf("a latency-class read took %.1f cycles", worst / CORE_PERIOD_PS));
+      end
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // Corner: reads of buffered writes at the drain watermark
+  // ==========================================================================
+
+  class epm_test_drain_hit extends epm_corner_test;
+    function new(input epm_env env);
+      super.new(env);
+    endfunction
+
+    virtual task run();
+      epm_haddr_t  lines[$];
+      epm_host_req reads[$];
+      int          high;
+      use_queues();
+      env.bring_up();
+      high = int'(RST_WR_HIGH);
+      clear_regions(mem(1), '{0});
+      clear_regions(mem(2), '{0});
+
+      // Reads of another host keep subchannel 0 busy, so writes collect
+      for (int count = 0; count < 300; count++) begin
+        void'(send(mem(2), OPC_READ, CLASS_BW, bank_line(0, 0, random.range(0, 3),
+                                                         random.range(0, 63))));
+      end
+      env.wait_cycles(100);
+      for (int round = 0; round < 3; round++) begin
+        lines.delete();
+        for (int index = 0; index < high + 2; index++) begin
+          lines.push_back(bank_line(0, 0, index % 4, (7 * index + 13 * round) % 64));
+        end
+        for (int index = 0; index < high; index++) void'(send(mem(1), OPC_WRITE, CLASS_BW,
+                                                              lines[index]));
+        // The write that reaches the watermark and a read of it, back to back
+        void'(send(mem(1), OPC_WRITE, CLASS_BW, lines[high - 1]));
+        void'(send(mem(1), OPC_READ, CLASS_BW, lines[high - 1]));
+        foreach (lines[index]) void'(send(mem(1), OPC_READ, CLASS_LAT, lines[index]));
+        foreach (lines[index]) void'(send(mem(1), OPC_READ, CLASS_BW, lines[index]));
+        env.wait_cycles(200);
+      end
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // Protocol counterexamples T1 to T7
+  // ==========================================================================
+
+  class epm_test_model_t extends epm_corner_test;
+    int variant;
+
+    function new(input epm_env env, input int variant);
+      super.new(env);
+      this.variant = variant;
+    endfunction
+
+    local task release_own(input int host);
+      epm_extres_e result;
+      env.fw.extent_command(EXTCMD_RELEASE, host, own_extent(host), 1'b0, result);
+      env.fw.check_extent(own_extent(host));
+    endtask
+
+    // T1: write B k host cycles after write A to one line
+    local task write_write_gap();
+      epm_host_req first[17];
+      epm_host_req second[17];
+      epm_haddr_t  line;
+      for (int gap = 0; gap <= 16; gap++) begin
+        line        = bank_line(0, 0, gap % 4, gap);
+        first[gap]  = send(mem(0), OPC_WRITE, CLASS_BW, line);
+        if (gap > 0) begin
+          wait_sent(first[gap]);
+          wait_host_cycles(mem(0), gap - 1);
+        end
+        second[gap] = send(mem(0), OPC_WRITE, CLASS_BW, line);
+        env.wait_cycles(60);
+      end
+      wait_all();
+      for (int gap = 0; gap <= 16; gap++) void'(send(mem(0), OPC_READ, CLASS_BW, second[gap].addr));
+      wait_all();
+      for (int gap = 0; gap <= 16; gap++) begin
+        wait_landed(own_dline(mem(0), second[gap].addr), second[gap].data);
+      end
+      release_own(mem(0));
+    endtask
+
+    // T2: write W k host cycles after read R of one line
+    local task read_write_gap();
+      epm_host_req old[17];
+      epm_host_req read[17];
+      epm_host_req write[17];
+      epm_haddr_t  line;
+      for (int gap = 0; gap <= 16; gap++) begin
+        old[gap] = send(mem(0), OPC_WRITE, CLASS_BW, bank_line(0, 0, gap % 4, 20 + gap));
+      end
+      wait_all();
+      for (int gap = 0; gap <= 16; gap++) wait_landed(own_dline(mem(0), old[gap].addr), old[gap].data);
+      for (int gap = 0; gap <= 16; gap++) begin
+        line      = old[gap].addr;
+        read[gap] = send(mem(0), OPC_READ, CLASS_BW, line);
+        if (gap > 0) begin
+          wait_sent(read[gap]);
+          wait_host_cycles(mem(0), gap - 1);
+        end
+        write[gap] = send(mem(0), OPC_WRITE, CLASS_BW, line);
+        env.wait_cycles(60);
+      end
+      wait_all();
+      for (int gap = 0; gap <= 16; gap++) begin
+        expect_data(read[gap], old[gap].data, $sformatf("T2 gap %0d", gap));
+        void'(send(mem(0), OPC_READ, CLASS_BW, write[gap].addr));
+      end
+      wait_all();
+      release_own(mem(0));
+    endtask
+
+    // T3: write, forwarded read, write; then behind a read stream
+    local task write_read_write();
+      epm_host_req first[$];
+      epm_host_req read[$];
+      epm_host_req last[$];
+      epm_haddr_t  line;
+      clear_regions(mem(1), '{0});
+      for (int round = 0; round < 2; round++) begin
+        if (round == 1) begin
+          for (int count = 0; count < 200; count++) begin
+            void'(send(mem(1), OPC_READ, CLASS_BW, bank_line(0, 0, random.range(0, 3),
+                                                             random.range(0, 63))));
+          end
+          env.wait_cycles(40);
+        end
+        for (int index = 0; index < 4; index++) begin
+          line = bank_line(0, 0, index, 40 + 4 * round + index);
+          first.push_back(send(mem(0), OPC_WRITE, CLASS_BW, line));
+          read.push_back(send(mem(0), OPC_READ, CLASS_BW, line));
+          last.push_back(send(mem(0), OPC_WRITE, CLASS_BW, line));
+        end
+        wait_all();
+      end
+      foreach (read[index]) expect_data(read[index], first[index].data, "T3 forwarded read");
+      foreach (last[index]) void'(send(mem(0), OPC_READ, CLASS_LAT, last[index].addr));
+      wait_all();
+      foreach (last[index]) wait_landed(own_dline(mem(0), last[index].addr), last[index].data);
+      release_own(mem(0));
+    endtask
+
+    // T4: forwarded read whose copy is delayed while write slots are reused
+    local task forward_pin();
+      epm_host_req write;
+      epm_host_req read;
+      for (int count = 0; count < 24; count++) begin
+        void'(send(mem(0), OPC_READ, CLASS_BW, bank_line(0, 1, count % 4, count)));
+      end
+      write = send(mem(0), OPC_WRITE, CLASS_BW, bank_line(0, 0, 0, 50));
+      read  = send(mem(0), OPC_READ, CLASS_LAT, bank_line(0, 0, 0, 50));
+      for (int count = 0; count < 48; count++) begin
+        void'(send(mem(0), OPC_WRITE, CLASS_LAT, bank_line(0, 0, count % 4, count)));
+      end
+      wait_all();
+      expect_data(read, write.data, "T4 forwarded read");
+      release_own(mem(0));
+    endtask
+
+    // T6: read of a busy bank, then a write to its line
+    local task read_busy_bank();
+      epm_host_req old[8];
+      epm_host_req read[8];
+      clear_regions(mem(0), '{16});
+      for (int index = 0; index < 8; index++) begin
+        old[index] = send(mem(0), OPC_WRITE, CLASS_BW, bank_line(0, 0, 0, 8 * index));
+      end
+      wait_all();
+      for (int index = 0; index < 8; index++) begin
+        wait_landed(own_dline(mem(0), old[index].addr), old[index].data);
+      end
+      for (int index = 0; index < 8; index++) begin
+        // Row 1 of the same bank first, so the read waits for a row change
+        void'(send(mem(0), OPC_READ, CLASS_BW, bank_line(16, 0, 1, index)));
+        read[index] = send(mem(0), OPC_READ, CLASS_BW, old[index].addr);
+        void'(send(mem(0), OPC_WRITE, CLASS_BW, old[index].addr));
+        env.wait_cycles(30);
+      end
+      wait_all();
+      foreach (read[index]) expect_data(read[index], old[index].data, "T6 read before write");
+      release_own(mem(0));
+    endtask
+
+    // T7: two writes to one line with the write queue at its high watermark
+    local task write_write_drain();
+      epm_host_req second[4];
+      for (int round = 0; round < 4; round++) begin
+        if (round >= 2) begin
+          for (int count = 0; count < int'(RST_WR_HIGH) + 2; count++) begin
+            void'(send(mem(0), OPC_WRITE, CLASS_BW, bank_line(0, 0, count % 4, 32 + count % 32)));
+          end
+        end
+        void'(send(mem(0), OPC_WRITE, CLASS_BW, bank_line(0, 0, round, 5)));
+        second[round] = send(mem(0), OPC_WRITE, CLASS_BW, bank_line(0, 0, round, 5));
+        wait_all();
+        void'(send(mem(0), OPC_READ, CLASS_BW, bank_line(0, 0, round, 5)));
+      end
+      wait_all();
+      foreach (second[round]) wait_landed(own_dline(mem(0), second[round].addr), second[round].data);
+      release_own(mem(0));
+    endtask
+
+    virtual task run();
+      use_queues();
+      env.agent_of(mem(0)).host_rsp_slots[mem(0)] = variant == 4 ? 1 : 24;
+      env.bring_up();
+      clear_regions(mem(0), '{0});
+      case (variant)
+        1:       write_write_gap();
+        2:       read_write_gap();
+        3:       write_read_write();
+        4:       forward_pin();
+        6:       read_busy_bank();
+        default: write_write_drain();
+      endcase
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // Protocol counterexamples E1 and E3 to E6
+  // ==========================================================================
+
+  class epm_test_model_e extends epm_corner_test;
+    int variant;
+
+    function new(input epm_env env, input int variant);
+      super.new(env);
+      this.variant = variant;
+    endfunction
+
+    // Host that reaches a host's own extent through its foreign range
+    function int foreign_of(input int host);
+      foreach (env.mem_hosts[index]) if (env.next_mem_host(env.mem_hosts[index]) == host) begin
+        return env.mem_hosts[index];
+      end
+      return -1;
+    endfunction
+
+    // E1: queued requests of a host without tokens across a Reassign
+    local task queued_reassign();
+      epm_extres_e result;
+      epm_host_req queued[$];
+      epm_host_req reads[$];
+      int          other;
+      other = foreign_of(mem(0));
+      env.fw.extent_command(EXTCMD_RELEASE, mem(2), own_extent(mem(2)), 1'b0, result);
+      for (int index = 0; index < 6; index++) begin
+        queued.push_back(send(mem(0), OPC_READ, CLASS_BW, own_line(index, 9)));
+        queued.push_back(send(mem(0), OPC_WRITE, CLASS_BW, own_line(index, 10)));
+      end
+      env.wait_cycles(300);
+      env.fw.extent_command(EXTCMD_REASSIGN, other, own_extent(mem(0)), 1'b0, result);
+      env.setup.host[mem(0)].qos.cap_mode    = 1'b0;
+      env.setup.host[mem(0)].qos.token_rate  = 16'd256;
+      env.setup.host[mem(0)].qos.token_depth = 16'd64;
+      env.fw.program_host(mem(0), env.setup.host[mem(0)]);
+      env.fw.commit();
+      foreach (queued[index]) expect_status(queued[index], STS_ACCESS, "E1 queued request");
+      for (int index = 0; index < 6; index++) begin
+        reads.push_back(send(other, OPC_READ, CLASS_BW, haddr_make(UNIT_FOREIGN, index, 10)));
+      end
+      foreach (reads[index]) expect_data(reads[index], '0, "E1 new owner's read");
+    endtask
+
+    // E3: a host that takes no responses holds up no release
+    local task stalled_release();
+      epm_extres_e   result;
+      epm_host_agent agent;
+      clear_regions(mem(1), '{0});
+      agent = env.agent_of(mem(1));
+      agent.stall_left = 1_000_000;
+      for (int count = 0; count < 40; count++) begin
+        void'(send(mem(1), OPC_READ, CLASS_BW, bank_line(0, count % 4, count % 4, count)));
+      end
+      env.wait_cycles(400);
+      env.fw.extent_command(EXTCMD_RELEASE, mem(0), own_extent(mem(0)), 1'b0, result);
+      env.fw.check_extent(own_extent(mem(0)));
+      agent.stall_left = 0;
+    endtask
+
+    // E4: a second Release written while the first drains is ignored
+    local task release_during_release();
+      epm_extres_e result;
+      logic [31:0] status;
+      clear_regions(mem(1), '{0});
+      for (int count = 0; count < 64; count++) begin
+        void'(send(mem(1), OPC_READ, CLASS_BW, bank_line(0, count % 4, count % 4, count)));
+      end
+      env.wait_cycles(30);
+      extent_start(EXTCMD_RELEASE, mem(0), own_extent(mem(0)));
+      env.apb.write(REG_EXT_CMD, {8'h0, 1'b0, 3'(EXTCMD_RELEASE), 4'h0, epm_host_t'(mem(1)), 7'h0,
+                                  epm_extent_id_t'(own_extent(mem(1)))});
+      extent_wait(status);
+      if (status[7:4] != EXTRES_OK) epm_log::error($sformatf("E4 first Release ended %0d", status[7:4]));
+      env.fw.check_extent(own_extent(mem(0)));
+      env.fw.check_extent(own_extent(mem(1)));
+      wait_all();
+      env.fw.extent_command(EXTCMD_RELEASE, mem(1), own_extent(mem(1)), 1'b0, result);
+      env.fw.check_extent(own_extent(mem(1)));
+      void'(send(mem(0), OPC_READ, CLASS_BW, own_line(0, 1)));
+      void'(send(mem(1), OPC_READ, CLASS_BW, own_line(0, 1)));
+    endtask
+
+    // E5: Release written at 16 cycle offsets into a read stream
+    local task release_offsets();
+      epm_extres_e result;
+      epm_host_req reads[$];
+      logic [31:0] status;
+      realtime     done;
+      for (int offset = 0; offset < 16; offset++) begin
+        if (offset > 0) begin
+          env.fw.extent_command(EXTCMD_ADD, mem(0), own_extent(mem(0)), 1'b0, result);
+          clear_regions(mem(0), '{0});
+        end
+        reads.delete();
+        for (int count = 0; count < 40; count++) begin
+          reads.push_back(send(mem(0), OPC_READ, count % 3 ? CLASS_BW : CLASS_LAT,
+                               bank_line(0, count % 4, count % 4, count)));
+        end
+        env.wait_cycles(8 + offset);
+        extent_start(EXTCMD_RELEASE, mem(0), own_extent(mem(0)));
+        extent_wait(status);
+        done = $realtime;
+        wait_all();
+        foreach (reads[index]) begin
+          if (status_of(reads[index]) == STS_OK &&
+              reads[index].answered > done + 60 * CORE_PERIOD_PS) begin
+            epm_log::error($sformatf("E5 offset %0d: %s answered OK %.1f cycles after the release ended",
+                                     offset, reads[index].text(),
+                                     (reads[index].answered - done) / CORE_PERIOD_PS));
+          end
+        end
+      end
+    endtask
+
+    // E6: Add of a dirty extent to a new host
+    local task dirty_add();
+      epm_extres_e result;
+      epm_host_req old;
+      epm_host_req first;
+      epm_host_req write;
+      epm_host_req second;
+      int          other;
+      other = foreign_of(mem(0));
+      old   = send(mem(0), OPC_WRITE, CLASS_BW, own_line(2000, 3));
+      wait_answer(old, 80000);
+      wait_landed(own_dline(mem(0), old.addr), old.data);
+      env.fw.extent_command(EXTCMD_RELEASE, mem(0), own_extent(mem(0)), 1'b0, result);
+      env.fw.extent_command(EXTCMD_ADD, other, own_extent(mem(0)), 1'b0, result);
+      env.fw.check_extent(own_extent(mem(0)));
+      first  = send(other, OPC_READ, CLASS_BW, haddr_make(UNIT_FOREIGN, 2000, 3));
+      write  = send(other, OPC_WRITE, CLASS_BW, haddr_make(UNIT_FOREIGN, 2000, 3));
+      second = send(other, OPC_READ, CLASS_BW, haddr_make(UNIT_FOREIGN, 2000, 3));
+      expect_data(first, '0, "E6 read before the clear");
+      expect_data(second, write.data, "E6 read after the held write");
+    endtask
+
+    virtual task run();
+      use_queues();
+      if (variant == 1) begin
+        env.setup.host[mem(0)].qos.cap_mode    = 1'b1;
+        env.setup.host[mem(0)].qos.token_rate  = 16'd0;
+        env.setup.host[mem(0)].qos.token_depth = 16'd0;
+      end
+      env.bring_up();
+      case (variant)
+        1:       queued_reassign();
+        3:       stalled_release();
+        4:       release_during_release();
+        5:       release_offsets();
+        default: dirty_add();
+      endcase
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // Resets of one port alone, and two resets of one port close together
+  // ==========================================================================
+
+  class epm_test_reset_each extends epm_tests_pkg::epm_test_random;
+    bit twice;
+
+    function new(input epm_env env, input bit twice);
+      super.new(env);
+      this.twice = twice;
+    endfunction
+
+    local task reset_port(input int host, input int gap);
+      epm_host_req   first;
+      epm_host_agent agent;
+      int            port;
+      int            rises;
+      port  = env.agent_of(host).port;
+      agent = env.agents[port];
+      rises = agent.ready_rises;
+      epm_log::info($sformatf("host-port %0d reset with %0d requests in flight%s", port,
+                              env.sb.outstanding, twice ? $sformatf(", again %0d host cycles later", gap) : ""));
+      first      = new(OPC_WRITE, CLASS_LAT, haddr_make(UNIT_OWN, 1, 9), random.line());
+      first.host = epm_host_t'(host);
+      first.lane = env.lane_of(host);
+      agent.urgent.push_back(first);
+      env.host_reset(port, random.range(1, 12));
+      if (twice) begin
+        if (gap < 0) begin
+          // Second reset just after the port came back
+          env.wait_ports_ready();
+          env.wait_cycles(3);
+        end else begin
+          repeat (gap) @(env.lane_vif[env.switched ? 0 : port].cb);
+        end
+        env.host_reset(port, random.range(1, 4));
+      end
+      env.wait_ports_ready();
+      env.wait_cycles(200);
+      if (agent.ready_rises == rises) epm_log::error($sformatf("port %0d never went down", port));
+      if (!agent.first_access_prompt()) begin
+        epm_log::error($sformatf("port %0d: first request after its reset not sent with the first credit",
+                                 port));
+      end
+    endtask
+
+    virtual task run();
+      int gaps[$];
+      env.bring_up();
+      use_traffic();
+      gaps = '{0, 3, 9, -1};
+      foreach (env.mem_hosts[index]) begin
+        if (!twice && env.switched && index > 0) break;
+        env.wait_cycles(random.range(1500, 3000));
+        reset_port(mem(index), gaps[index % gaps.size()]);
+      end
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // Corner: reset under full traffic during an extent update
+  // ==========================================================================
+
+  class epm_test_reset_extent extends epm_tests_pkg::epm_test_random;
+    bit core;
+
+    function new(input epm_env env, input bit core);
+      super.new(env);
+      this.core = core;
+    endfunction
+
+    local task command_write(input epm_extcmd_e op, input int host, input int extent);
+      epm_extcmd_t command;
+      command.op     = op;
+      command.clear  = 1'b0;
+      command.host   = epm_host_t'(host);
+      command.extent = epm_extent_id_t'(extent);
+      void'(env.model.command_start(command, $realtime));
+      env.apb.write(REG_EXT_CMD, {8'h0, 1'b0, 3'(op), 4'h0, epm_host_t'(host), 7'h0,
+                                  epm_extent_id_t'(extent)});
+    endtask
+
+    local task first_requests();
+      epm_host_req   first;
+      epm_host_agent agent;
+      foreach (env.mem_hosts[index]) begin
+        first      = new(OPC_READ, CLASS_BW, haddr_make(UNIT_OWN, 0, 9));
+        first.host = epm_host_t'(mem(index));
+        first.lane = env.lane_of(mem(index));
+        agent      = env.agent_of(mem(index));
+        agent.urgent.push_back(first);
+      end
+    endtask
+
+    local task check_prompt(input string after);
+      for (int port = 0; port < env.ports; port++) begin
+        if (!env.agents[port].first_access_prompt()) begin
+          epm_log::error($sformatf("port %0d: first request after %s not sent with the first credit",
+                                   port, after));
+        end
+      end
+    endtask
+
+    local task core_rounds();
+      logic [31:0] status;
+      for (int round = 0; round < 2; round++) begin
+        env.wait_cycles(random.range(2000, 3000));
+        epm_log::info($sformatf("core reset during a %s with %0d requests in flight",
+                                round ? "Reassign" : "Release", env.sb.outstanding));
+        command_write(round ? EXTCMD_REASSIGN : EXTCMD_RELEASE, mem(2), own_extent(mem(1)));
+        env.wait_cycles(random.range(0, 20));
+        env.core_reset(random.range(2, 20));
+        env.apb.read(REG_EXT_STATUS, status);
+        if (status[0] || status[7:4] != 4'h0) begin
+          epm_log::error($sformatf("EXT_STATUS 0x%08h after the core reset", status));
+        end
+        foreach (env.mem_hosts[index]) env.fw.check_extent(own_extent(mem(index)));
+        first_requests();
+        env.configure();
+        env.wait_ports_ready();
+        env.wait_cycles(200);
+        check_prompt("a core reset");
+      end
+    endtask
+
+    local task host_rounds();
+      epm_extres_e   result;
+      epm_host_req   first;
+      epm_host_agent agent;
+      int            port;
+      int            host;
+      foreach (env.mem_hosts[index]) begin
+        host  = mem(index);
+        port  = env.agent_of(host).port;
+        agent = env.agents[port];
+        env.wait_cycles(random.range(1500, 2500));
+        epm_log::info($sformatf("host-port %0d reset during the Release of host %0d's extent", port,
+                                host));
+        first      = new(OPC_WRITE, CLASS_BW, haddr_make(UNIT_FREE, 0, 9), random.line());
+        first.host = epm_host_t'(host);
+        first.lane = env.lane_of(host);
+        agent.urgent.push_back(first);
+        fork
+          env.fw.extent_command(EXTCMD_RELEASE, host, own_extent(host), 1'b0, result);
+          begin
+            env.wait_cycles(random.range(0, 6));
+            env.host_reset(port, random.range(1, 12));
+          end
+        join
+        env.wait_ports_ready();
+        env.wait_cycles(200);
+        if (!agent.first_access_prompt()) begin
+          epm_log::error($sformatf("port %0d: first request after its reset not sent with the first credit",
+                                   port));
+        end
+        env.fw.check_extent(own_extent(host));
+        env.fw.extent_command(EXTCMD_ADD, host, own_extent(host), 1'b0, result);
+      end
+    endtask
+
+    virtual task run();
+      env.bring_up();
+      use_traffic();
+      if (core) core_rounds();
+      else host_rounds();
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // Refresh rate per bank index, with one channel hot
+  // ==========================================================================
+
+  class epm_test_refresh_rate extends epm_corner_test;
+    bit same_bank;
+
+    function new(input epm_env env, input bit same_bank);
+      super.new(env);
+      this.same_bank = same_bank;
+    endfunction
+
+    virtual task run();
+      logic [31:0] temp;
+      longint      refi;
+      int          windows;
+      int          expected;
+      int          count[SUBCHANNELS][RANKS][BANKS_PER_BG];
+      epm_phy_cmd_t cmd;
+      use_queues();
+      env.setup.refresh.same_bank    = same_bank;
+      env.setup.refresh.t_refi       = REFI_W'(4680);
+      env.setup.refresh.postpone_max = 4'd1;
+      env.bring_up();
+      refi = longint'(env.setup.refresh.t_refi);
+      foreach (env.mem_hosts[index]) begin
+        for (int count_index = 0; count_index < 200; count_index++) begin
+          void'(send(mem(index), random.chance(50) ? OPC_WRITE : OPC_READ, CLASS_BW,
+                     own_line(0, random.range(0, 1023))));
+        end
+      end
+      env.ctl.temp_hot = 2'b01;
+      env.wait_cycles(16);
+      env.apb.read(REG_TEMP, temp);
+      if (temp[1:0] != 2'b01) epm_log::error($sformatf("TEMP.HOT reads %0b with channel 0 hot", temp[1:0]));
+
+      // The flag takes effect at the next window
+      env.wait_cycles(int'(3 * refi / SLOTS));
+      windows = 8;
+      start_watch();
+      env.wait_cycles(int'(windows * refi / SLOTS));
+      stop_watch();
+      foreach (count[sc, rank, index]) count[sc][rank][index] = 0;
+      foreach (events[index]) begin
+        cmd = events[index].cmd;
+        if (cmd.cmd == CMD_REFSB) count[events[index].sc][cmd.rank][cmd.bank]++;
+        if (cmd.cmd == CMD_REFAB) begin
+          for (int bank = 0; bank < BANKS_PER_BG; bank++) count[events[index].sc][cmd.rank][bank]++;
+        end
+      end
+      for (int sc = 0; sc < SUBCHANNELS; sc++) begin
+        expected = sc < 2 ? 2 * windows : windows;
+        for (int rank = 0; rank < RANKS; rank++) begin
+          epm_log::info($sformatf("subchannel %0d rank %0d: %s %0d %0d %0d %0d in %0d windows, expected %0d each",
+                                  sc, rank, same_bank ? "REFsb per bank index" : "REFab",
+                                  count[sc][rank][0], count[sc][rank][1], count[sc][rank][2],
+                                  count[sc][rank][3], windows, expected));
+          for (int index = 0; index < BANKS_PER_BG; index++) begin
+            if (count[sc][rank][index] < expected - 2 || count[sc][rank][index] > expected + 2) begin
+              epm_log::error($sformatf("subchannel %0d rank %0d bank index %0d: %0d refreshes, expected %0d",
+                                       sc, rank, index, count[sc][rank][index], expected));
+            end
+          end
+        end
+      end
+      env.ctl.temp_hot = 2'b00;
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // Firmware command queue under traffic
+  // ==========================================================================
+
+  class epm_test_fwq_traffic extends epm_corner_test;
+    function new(input epm_env env);
+      super.new(env);
+    endfunction
+
+    local task push(input int sc, input epm_fw_op_e op, input int rank, input int mr_addr,
+                    input int mr_data, input int wait_cycles);
+      env.apb.write(fwq_addr(sc, FWQ_DATA_OFS), {4'h0, 12'(wait_cycles), 8'(mr_data), 8'(mr_addr)});
+      env.apb.write(fwq_addr(sc, FWQ_PUSH_OFS), {27'h0, 1'(rank), 1'b0, 3'(op)});
+    endtask
+
+    virtual task run();
+      int           sc;
+      epm_phy_cmd_t expected[$];
+      epm_phy_cmd_t item;
+      epm_phy_cmd_t cmd;
+      int           found;
+      longint       first;
+      longint       last;
+      longint       mpc_at;
+      longint       second_mrw_at;
+      bit           open_bank[RANKS][BANK_GROUPS][BANKS_PER_BG];
+      int           host_cmds;
+      int           other_cmds;
+      use_queues();
+      env.bring_up();
+      clear_regions(mem(0), '{0});
+      sc = 1;
+      foreach (env.mem_hosts[index]) begin
+        for (int count = 0; count < 400; count++) begin
+          void'(send(mem(index), random.chance(40) ? OPC_WRITE : OPC_READ,
+                     random.chance(20) ? CLASS_LAT : CLASS_BW, index == 0 ?
+                     bank_line(0, random.range(0, 3), random.range(0, 3), random.range(0, 63)) :
+                     own_line(0, random.range(0, 1023))));
+        end
+      end
+      env.wait_cycles(300);
+      start_watch();
+      env.apb.write(REG_INT_STATUS, 32'h40);
+      push(sc, FW_MRW, 0, 13, 'h5A, 0);
+      push(sc, FW_MPC, 0, 0, 'h11, 0);
+      push(sc, FW_WAIT, 0, 0, 0, 50);
+      push(sc, FW_MRW, 1, 10, 'h33, 0);
+      push(sc, FW_REFAB, 0, 0, 0, 0);
+      env.fw.wait_fwq_idle(sc);
+      env.wait_cycles(100);
+      stop_watch();
+      expect_interrupt(IRQ_FWQ, 1'b1, "FWQ");
+
+      // Pushed commands in order, with their fields
+      item = '0; item.cmd = CMD_MRW; item.rank = 1'b0; item.mr_addr = 8'd13; item.mr_data = 8'h5A;
+      expected.push_back(item);
+      item = '0; item.cmd = CMD_MPC; item.rank = 1'b0; item.mr_data = 8'h11;
+      expected.push_back(item);
+      item = '0; item.cmd = CMD_MRW; item.rank = 1'b1; item.mr_addr = 8'd10; item.mr_data = 8'h33;
+      expected.push_back(item);
+      item = '0; item.cmd = CMD_REFAB; item.rank = 1'b0;
+      expected.push_back(item);
+      found  = 0;
+      first  = -1;
+      last   = -1;
+      mpc_at = -1;
+      second_mrw_at = -1;
+      foreach (open_bank[rank, group, bank]) open_bank[rank][group][bank] = 1'b0;
+      foreach (events[index]) begin
+        if (events[index].sc != sc) continue;
+        cmd = events[index].cmd;
+        if (found < expected.size() && cmd.cmd == expected[found].cmd &&
+            cmd.rank == expected[found].rank) begin
+          if ((cmd.cmd == CMD_MRW && (cmd.mr_addr != expected[found].mr_addr ||
+                                      cmd.mr_data != expected[found].mr_data)) ||
+              (cmd.cmd == CMD_MPC && cmd.mr_data != expected[found].mr_data)) begin
+            epm_log::error($sformatf("firmware command %0d carries mr 0x%02h data 0x%02h", found,
+                                     cmd.mr_addr, cmd.mr_data));
+          end
+          for (int group = 0; group < BANK_GROUPS; group++) begin
+            for (int bank = 0; bank < BANKS_PER_BG; bank++) begin
+              if (open_bank[cmd.rank][group][bank]) begin
+                epm_log::error($sformatf("%s to rank %0d with bg%0d b%0d open", cmd.cmd.name(),
+                                         cmd.rank, group, bank));
+              end
+            end
+          end
+          if (found == 0) first = events[index].clock;
+          if (found == 1) mpc_at = events[index].clock;
+          if (found == 2) second_mrw_at = events[index].clock;
+          last = events[index].clock;
+          found++;
+        end
+        case (cmd.cmd)
+          CMD_ACT: open_bank[cmd.rank][cmd.bg][cmd.bank] = 1'b1;
+          CMD_PRE: open_bank[cmd.rank][cmd.bg][cmd.bank] = 1'b0;
+          CMD_RD, CMD_WR: if (cmd.ap) open_bank[cmd.rank][cmd.bg][cmd.bank] = 1'b0;
+          CMD_PREAB: begin
+            for (int group = 0; group < BANK_GROUPS; group++) begin
+              for (int bank = 0; bank < BANKS_PER_BG; bank++) open_bank[cmd.rank][group][bank] = 1'b0;
+            end
+          end
+          CMD_PRESB: begin
+            for (int group = 0; group < BANK_GROUPS; group++) open_bank[cmd.rank][group][cmd.bank] = 1'b0;
+          end
+          default: ;
+        endcase
+      end
+      if (found != expected.size()) begin
+        epm_log::error($sformatf("only %0d of %0d firmware commands reached the PHY in order", found,
+                                 expected.size()));
+      end else begin
+        if (second_mrw_at - mpc_at < 50 * SLOTS) begin
+          epm_log::error($sformatf("wait of 50 cycles left %0d DRAM clocks", second_mrw_at - mpc_at));
+        end
+        host_cmds  = 0;
+        other_cmds = 0;
+        foreach (events[index]) begin
+          cmd = events[index].cmd;
+          if (cmd.cmd != CMD_ACT && cmd.cmd != CMD_RD && cmd.cmd != CMD_WR) continue;
+          if (events[index].clock <= first || events[index].clock >= last) continue;
+          if (events[index].sc == sc) host_cmds++;
+          else other_cmds++;
+        end
+        epm_log::info($sformatf("firmware sequence ran over %0d DRAM clocks, %0d host commands on other subchannels meanwhile",
+                                last - first, other_cmds));
+        if (host_cmds != 0) begin
+          epm_log::error($sformatf("%0d host commands on subchannel %0d while its firmware queue ran",
+                                   host_cmds, sc));
+        end
+        if (other_cmds == 0) epm_log::error("traffic on the other subchannels stopped");
+      end
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // Scheduler: read and write age caps
+  // ==========================================================================
+
+  class epm_test_sched_age extends epm_corner_test;
+    bit feeding;
+
+    function new(input epm_env env);
+      super.new(env);
+    endfunction
+
+    // Row hits to bank 0 of region 0, keeping the lane queue short so that a
+    // later request goes out at once
+    local task feed();
+      int port;
+      port = env.agent_of(mem(0)).port;
+      while (feeding) begin
+        if (queue[port].size() < 2) begin
+          void'(send(mem(0), OPC_READ, CLASS_BW, bank_line(0, 0, 0, random.range(0, 63))));
+        end
+        env.wait_cycles(1);
+      end
+    endtask
+
+    virtual task run();
+      int             read_cap;
+      int             write_cap;
+      epm_host_req    victim;
+      epm_host_req    write;
+      real            latency;
+      epm_dram_addr_t dram;
+      epm_corner_event issue;
+      read_cap  = 128;
+      write_cap = 256;
+      early_write(REG_SCHED1, {4'h0, 12'(write_cap), 4'h0, 12'(read_cap)});
+      use_queues();
+      env.agent_of(mem(0)).host_rsp_slots[mem(0)] = 40;
+      bring_up_early();
+      clear_regions(mem(0), '{0, 16});
+      start_watch();
+      feeding = 1'b1;
+      fork
+        feed();
+      join_none
+      env.wait_cycles(400);
+
+      // Row 1 of the same bank, behind a stream of row-0 hits
+      victim = send(mem(0), OPC_READ, CLASS_BW, bank_line(16, 0, 1, 7));
+      wait_answer(victim);
+      latency = (victim.answered - victim.sent) / CORE_PERIOD_PS;
+      epm_log::info($sformatf("row-miss read behind row hits answered in %.1f cycles, RD_AGE_CAP %0d",
+                              latency, read_cap));
+      if (latency > real'(read_cap + 100)) begin
+        epm_log::error($sformatf("starved read took %.1f cycles, age cap %0d", latency, read_cap));
+      end
+
+      // A lone write under the same read stream
+      env.wait_cycles(200);
+      write = send(mem(0), OPC_WRITE, CLASS_BW, bank_line(0, 0, 1, 9));
+      wait_answer(write);
+      env.wait_cycles(write_cap + 200);
+      feeding = 1'b0;
+      stop_watch();
+      dram  = own_dram(mem(0), write.addr);
+      issue = null;
+      foreach (events[index]) begin
+        if (events[index].sc == 0 && events[index].cmd.cmd == CMD_WR &&
+            at_bank(events[index].cmd, dram) && events[index].cmd.col == dram.col &&
+            events[index].at >= write.sent) begin
+          issue = events[index];
+          break;
+        end
+      end
+      if (issue == null) begin
+        epm_log::error($sformatf("write not issued within %0d cycles of its completion",
+                                 write_cap + 200));
+      end else begin
+        latency = (issue.at - write.answered) / CORE_PERIOD_PS;
+        epm_log::info($sformatf("lone write issued %.1f cycles after its completion, WR_AGE_CAP %0d",
+                                latency, write_cap));
+        if (latency > real'(write_cap + 100)) begin
+          epm_log::error($sformatf("starved write took %.1f cycles, age cap %0d", latency,
+                                   write_cap));
+        end
+      end
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // Scheduler: adaptive page close
+  // ==========================================================================
+
+  class epm_test_page_close extends epm_corner_test;
+    function new(input epm_env env);
+      super.new(env);
+    endfunction
+
+    virtual task run();
+      epm_host_req    reads[$];
+      epm_host_req    req;
+      epm_dram_addr_t dram;
+      realtime        previous_rd;
+      int             hits;
+      int             early;
+      int             counted;
+      bit             act_seen;
+      bit             closed;
+      early_write(REG_PAGE, {15'h0, 1'b1, 8'd64, 8'd8});
+      use_queues();
+      bring_up_early();
+      clear_regions(mem(0), '{0, 16});
+      dram = own_dram(mem(0), bank_line(0, 0, 0, 0));
+      start_watch();
+
+      // Row hits: the page stays open between reads
+      for (int index = 0; index < 40; index++) begin
+        req = send(mem(0), OPC_READ, CLASS_BW, bank_line(0, 0, 0, index));
+        reads.push_back(req);
+        wait_answer(req);
+        env.wait_cycles(5);
+      end
+      hits    = 0;
+      counted = 0;
+      for (int index = 10; index < 40; index++) begin
+        act_seen = 1'b0;
+        foreach (events[event_index]) begin
+          if (events[event_index].sc == 0 && events[event_index].cmd.cmd == CMD_ACT &&
+              at_bank(events[event_index].cmd, dram) &&
+              events[event_index].at > reads[index - 1].answered &&
+              events[event_index].at < reads[index].answered) begin
+            act_seen = 1'b1;
+          end
+        end
+        counted++;
+        if (!act_seen) hits++;
+      end
+
+      // Alternating rows: the page closes before the next read arrives
+      reads.delete();
+      for (int index = 0; index < 40; index++) begin
+        req = send(mem(0), OPC_READ, CLASS_BW, index % 2 ? bank_line(16, 0, 1, index) :
+                                                           bank_line(0, 0, 0, index));
+        reads.push_back(req);
+        wait_answer(req);
+        env.wait_cycles(5);
+      end
+      stop_watch();
+      early = 0;
+      for (int index = 10; index < 40; index++) begin
+        closed = 1'b0;
+        foreach (events[event_index]) begin
+          if (events[event_index].sc != 0 || !at_bank(events[event_index].cmd, dram)) continue;
+          if (events[event_index].at <= reads[index - 1].sent ||
+              events[event_index].at >= reads[index].sent) begin
+            continue;
+          end
+          if (events[event_index].cmd.cmd == CMD_PRE || events[event_index].cmd.cmd == CMD_PRESB ||
+              events[event_index].cmd.cmd == CMD_PREAB ||
+              (events[event_index].cmd.cmd == CMD_RD && events[event_index].cmd.ap)) begin
+            closed = 1'b1;
+          end
+        end
+        if (closed) early++;
+      end
+      epm_log::info($sformatf("row-hit stream: %0d of %0d reads found the row open; alternating rows: %0d of 30 found the bank closed ahead of the request",
+                              hits, counted, early));
+      if (hits < 24) epm_log::error("the adaptive timer closed a row-hit stream's page");
+      if (early < 15) epm_log::error("the adaptive timer kept a random stream's page open");
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // Error log: counters, capture, interrupt status, mask and clear
+  // ==========================================================================
+
+  class epm_test_error_log extends epm_corner_test;
+    function new(input epm_env env);
+      super.new(env);
+    endfunction
+
+    local task expect_capture(input int kind, input bit scrub, input epm_dline_t dline,
+                              input string what);
+      logic [31:0]    info;
+      logic [31:0]    row_col;
+      epm_dram_addr_t dram;
+      dram = dline_dram(dline);
+      env.apb.read(REG_FIRST_INFO, info);
+      env.apb.read(REG_FIRST_RC, row_col);
+      if (!info[0] || int'(info[2:1]) != kind || info[3] != scrub || info[5:4] != dline_sc(dline) ||
+          info[6] != dram.rank || info[10:8] != dram.bg || info[13:12] != dram.bank ||
+          row_col[16:0] != dram.row || row_col[29:24] != dram.col) begin
+        epm_log::error($sformatf("%s: capture 0x%08h 0x%08h, expected kind %0d at %s", what, info,
+                                 row_col, kind, dline_text(dline)));
+      end
+      if (kind == 0 && info[31:24] == 8'h0) epm_log::error({what, ": CE captured with a zero syndrome"});
+    endtask
+
+    local task expect_irq(input bit expected, input string what);
+      @(env.apb_vif.cb);
+      if (env.apb_vif.irq !== expected) begin
+        epm_log::error($sformatf("o_irq %b %s, expected %b", env.apb_vif.irq, what, expected));
+      end
+    endtask
+
+    virtual task run();
+      epm_extres_e result;
+      epm_host_req access;
+      epm_host_req dropped;
+      epm_host_req writes[2];
+      epm_dline_t  lines[2];
+      logic [31:0] info;
+      logic [31:0] status;
+      logic [31:0] low;
+      logic [31:0] high;
+      int          counts[4];
+      epm_apb_addr_t counters[4];
+      use_queues();
+      env.setup.host[mem(2)].qos.credits_lat = 0;
+      env.bring_up();
+      clear_regions(mem(0), '{0});
+      counters = '{REG_ERR_CE, REG_ERR_UE, REG_ERR_ACCESS, REG_ERR_MALFORM};
+
+      // Start from a clean status
+      env.apb.write(REG_INT_STATUS, 32'h7F);
+      env.apb.expect_read(REG_INT_STATUS, 32'h7F, 32'h0, "INT_STATUS after clearing");
+      env.apb.write(REG_INT_MASK, 32'h7F);
+      expect_irq(1'b0, "with no status");
+
+      // Access error: counted and captured with its host line address
+      access = send(mem(1), OPC_READ, CLASS_BW, haddr_make(UNIT_NONE, 1, 2));
+      wait_answer(access);
+      expect_irq(1'b1, "after an access error");
+      env.apb.read(REG_FIRST_INFO, info);
+      env.apb.read(REG_FIRST_HA_LO, low);
+      env.apb.read(REG_FIRST_HA_HI, high);
+      if (!info[0] || info[2:1] != 2'd2 || info[3] || int'(info[19:16]) != mem(1) ||
+          {high[9:0], low} != access.addr) begin
+        epm_log::error($sformatf("access capture 0x%08h 0x%03h_%08h, expected host %0d at 0x%011h",
+                                 info, high[9:0], low, mem(1), access.addr));
+      end
+
+      // Malformed messages are counted and not captured
+      void'(send(mem(1), 3'd0, CLASS_BW, own_line(0, 1)));
+      void'(send(mem(1), 3'd5, CLASS_LAT, own_line(0, 2)));
+
+      // One correctable and one uncorrectable line
+      for (int index = 0; index < 2; index++) begin
+        writes[index] = send(mem(0), OPC_WRITE, CLASS_BW, bank_line(0, index, 2, 17 + index));
+        lines[index]  = own_dline(mem(0), writes[index].addr);
+      end
+      wait_all();
+      for (int index = 0; index < 2; index++) wait_landed(lines[index], writes[index].data);
+      env.backdoor.flip(int'(dline_sc(lines[0])), dline_dram(lines[0]), 6, 40'h00_0000_0100);
+      env.backdoor.flip(int'(dline_sc(lines[1])), dline_dram(lines[1]), 2, 40'h00_0400_0010);
+      env.sb.corrupted[lines[0]] = 1'b1;
+      env.sb.poisoned[lines[1]]  = 1'b1;
+      wait_answer(send(mem(0), OPC_READ, CLASS_BW, writes[0].addr));
+      wait_answer(send(mem(0), OPC_READ, CLASS_LAT, writes[1].addr));
+
+      // Message without a credit, an extent command and a firmware queue run
+      dropped           = send(mem(2), OPC_WRITE, CLASS_LAT, own_line(0, 50));
+      dropped.no_credit = 1'b1;
+      env.fw.extent_command(EXTCMD_RELEASE, mem(3), own_extent(mem(3)), 1'b0, result);
+      env.apb.write(fwq_addr(2, FWQ_DATA_OFS), {4'h0, 12'd20, 16'h0});
+      env.apb.write(fwq_addr(2, FWQ_PUSH_OFS), 32'(FW_WAIT));
+      env.fw.wait_fwq_idle(2);
+      wait_all();
+      env.wait_cycles(100);
+
+      expect_counter(REG_ERR_CE, 1, "CE");
+      expect_counter(REG_ERR_UE, 1, "UE");
+      expect_counter(REG_ERR_ACCESS, 1, "ACCESS");
+      expect_counter(REG_ERR_MALFORM, 2, "MALFORMED");
+      env.apb.expect_read(REG_INT_STATUS, 32'h7F, 32'h7F, "INT_STATUS with every cause");
+      env.apb.read(REG_FIRST_INFO, status);
+      if (status != info) epm_log::error("the capture changed after the first report");
+
+      // Mask: each cause alone raises o_irq
+      for (int cause = 0; cause < IRQ_W; cause++) begin
+        env.apb.write(REG_INT_MASK, 32'(1) << cause);
+        expect_irq(1'b1, $sformatf("with cause %0d unmasked", cause));
+      end
+      env.apb.write(REG_INT_MASK, 32'h0);
+      expect_irq(1'b0, "with every cause masked");
+
+      // W1C clears one bit at a time
+      env.apb.write(REG_INT_MASK, 32'h7F);
+      for (int cause = 0; cause < IRQ_W; cause++) begin
+        env.apb.write(REG_INT_STATUS, 32'(1) << cause);
+        env.apb.expect_read(REG_INT_STATUS, 32'h7F, 32'h7F & ~((32'h2 << cause) - 1),
+                            $sformatf("INT_STATUS after clearing bit %0d", cause));
+      end
+      expect_irq(1'b0, "after clearing every cause");
+
+      // Counter clears act on their own counter only
+      for (int index = 0; index < 4; index++) env.fw.read_counter(counters[index], counts[index]);
+      for (int index = 0; index < 4; index++) begin
+        env.apb.write(REG_ERR_CLEAR, 32'(1) << index);
+        counts[index] = 0;
+        for (int other = 0; other < 4; other++) begin
+          expect_counter(counters[other], counts[other], $sformatf("after clearing counter %0d",
+                                                                    index));
+        end
+      end
+
+      // Re-arm: the next report is captured, whatever its kind
+      env.apb.write(REG_ERR_CLEAR, 32'h10);
+      env.apb.read(REG_FIRST_INFO, info);
+      if (info[0]) epm_log::error("capture still valid after re-arming");
+      wait_answer(send(mem(0), OPC_READ, CLASS_BW, writes[1].addr));
+      expect_capture(1, 1'b0, lines[1], "UE after re-arming");
+      wait_answer(send(mem(0), OPC_READ, CLASS_BW, writes[0].addr));
+      expect_capture(1, 1'b0, lines[1], "CE after the UE");
+      env.apb.write(REG_ERR_CLEAR, 32'h10);
+      wait_answer(send(mem(0), OPC_READ, CLASS_LAT, writes[0].addr));
+      expect_capture(0, 1'b0, lines[0], "CE after re-arming");
+      expect_counter(REG_ERR_CE, 2, "CE after re-arming");
+      expect_counter(REG_ERR_UE, 1, "UE after re-arming");
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // Patrol scrub: rate, correctable write-back and the dropped write-back
+  // ==========================================================================
+
+  class epm_test_scrub extends epm_corner_test;
+    localparam int INTERVAL = 64;
+    localparam int UNIT_ZERO = 'h600;
+    bit reassign;
+
+    function new(input epm_env env, input bit reassign);
+      super.new(env);
+      this.reassign = reassign;
+    endfunction
+
+    // Host whose foreign range leads to a host's own extent
+    function int foreign_of(input int host);
+      foreach (env.mem_hosts[index]) if (env.next_mem_host(env.mem_hosts[index]) == host) begin
+        return env.mem_hosts[index];
+      end
+      return -1;
+    endfunction
+
+    // E2: a write-back pending across a Reassign never reaches the new owner
+    task write_back_reassign(input epm_dline_t line);
+      epm_extres_e result;
+      epm_host_req host_write;
+      epm_host_req demand;
+      epm_host_req read;
+      epm_haddr_t  addr;
+      int          other;
+      int          found;
+      int          start;
+      other      = foreign_of(mem(0));
+      addr       = haddr_make(UNIT_OWN, int'(dline_region(line)), int'(line[9:0]));
+      host_write = send(mem(0), OPC_WRITE, CLASS_BW, addr);
+      wait_answer(host_write, 80000);
+      wait_landed(line, host_write.data);
+      env.backdoor.flip(int'(dline_sc(line)), dline_dram(line), 4, 40'h00_0000_0004);
+      env.sb.corrupted[line] = 1'b1;
+      env.fw.extent_command(EXTCMD_RELEASE, mem(2), own_extent(mem(2)), 1'b0, result);
+      for (int count = 0; count < 400; count++) begin
+        void'(send(mem(1), OPC_READ, CLASS_BW, bank_line(0, int'(dline_sc(line)), count % 4,
+                                                         count % 64)));
+      end
+      start = events.size();
+      wait_rd(line, start, found);
+      env.fw.extent_command(EXTCMD_REASSIGN, other, 0, 1'b0, result);
+
+      // The new owner demands the line's region, then reads the line
+      demand = send(other, OPC_WRITE, CLASS_BW, haddr_make(UNIT_ZERO, int'(dline_region(line)),
+                                                           int'(line[9:0] ^ 10'h200)));
+      read   = send(other, OPC_READ, CLASS_BW, haddr_make(UNIT_ZERO, int'(dline_region(line)),
+                                                          int'(line[9:0])));
+      wait_answer(demand, 80000);
+      expect_data(read, '0, "E2 new owner's read");
+      wait_all();
+      env.wait_cycles(1500);
+      stop_watch();
+      if (burst_data(env.backdoor.peek(int'(dline_sc(line)), dline_dram(line))) == host_write.data) begin
+        epm_log::error($sformatf("%s holds the old owner's data after the clear", dline_text(line)));
+      end
+      env.finish();
+    endtask
+
+    static function epm_dline_t dline_of(input int sc, input epm_phy_cmd_t cmd);
+      epm_dline_t line;
+      line        = '0;
+      line[30:14] = cmd.row;
+      line[13]    = cmd.rank;
+      line[12:10] = cmd.bg ^ cmd.row[4:2];
+      line[9:8]   = cmd.bank ^ cmd.row[1:0];
+      line[7:4]   = cmd.col[5:2];
+      line[3:2]   = 2'(sc);
+      line[1:0]   = cmd.col[1:0];
+      return line;
+    endfunction
+
+    // Index of the first RD of a line at or after a position of the log
+    function int find_rd(input epm_dline_t line, input int from);
+      for (int index = from; index < events.size(); index++) begin
+        if (events[index].cmd.cmd == CMD_RD && dline_of(events[index].sc, events[index].cmd) == line) begin
+          return index;
+        end
+      end
+      return -1;
+    endfunction
+
+    task wait_rd(input epm_dline_t line, input int from, output int found);
+      int waited;
+      waited = 0;
+      found  = -1;
+      while (found < 0) begin
+        env.wait_cycles(1);
+        found = find_rd(line, from);
+        waited++;
+        if (waited > 200 * INTERVAL) $fatal(1, "scrub never read %s", dline_text(line));
+      end
+    endtask
+
+    virtual task run();
+      epm_dline_t     walk[$];
+      longint         stride;
+      bit             constant;
+      epm_dline_t     target;
+      epm_dline_t     race;
+      epm_burst_t     original;
+      epm_host_req    host_write;
+      epm_host_req    late;
+      epm_haddr_t     race_addr;
+      logic [31:0]    info;
+      int             reads;
+      int             found;
+      int             writes_after;
+      int             start;
+      use_queues();
+
+      // Host 0 owns extent 0, where a walk from the bottom of the device starts
+      env.setup.host[mem(0)].set_range(0, UNIT_OWN, 1, 0);
+      env.setup.host[mem(0)].set_range(4, UNIT_OWN, 1, 0);
+      env.setup.host[mem(0)].extents.delete();
+      env.setup.host[mem(0)].extents.push_back(0);
+      env.setup.host[foreign_of(mem(0))].set_range(5, UNIT_ZERO, 1, 0);
+      env.bring_up();
+      clear_regions(mem(1), '{0});
+      clear_regions(mem(0), '{0});
+      wait_all();
+
+      // Rate with no host traffic: every RD at the PHY is a scrub read
+      env.apb.write(REG_SCRUB_CTRL, {24'(INTERVAL), 8'h1});
+      env.wait_cycles(300);
+      start_watch();
+      env.wait_cycles(100 * INTERVAL);
+      reads = 0;
+      foreach (events[index]) begin
+        if (events[index].cmd.cmd == CMD_RD) begin
+          reads++;
+          walk.push_back(dline_of(events[index].sc, events[index].cmd));
+        end
+      end
+      epm_log::info($sformatf("%0d scrub reads in %0d cycles at INTERVAL %0d, first %s", reads,
+                              100 * INTERVAL, INTERVAL, walk.size() ? dline_text(walk[0]) : "none"));
+      if (reads < 97 || reads > 101) begin
+        epm_log::error($sformatf("%0d scrub reads in %0d cycles, expected 100", reads,
+                                 100 * INTERVAL));
+      end
+
+      // The walk order is not specified; a constant stride is needed to aim
+      // at a line ahead of it
+      constant = walk.size() > 2;
+      stride   = walk.size() > 1 ? longint'(walk[1]) - longint'(walk[0]) : 0;
+      for (int index = 2; index < walk.size(); index++) begin
+        if (longint'(walk[index]) - longint'(walk[index-1]) != stride) constant = 1'b0;
+      end
+      if (!constant || stride == 0) begin
+        epm_log::error("the scrub walk has no constant stride, so no line ahead of it can be chosen");
+        env.finish();
+        return;
+      end
+
+      // Correctable error ahead of the walk, written back corrected
+      env.apb.write(REG_ERR_CLEAR, 32'h1F);
+      target   = epm_dline_t'(longint'(walk[$]) + 20 * stride);
+      original = env.backdoor.peek(int'(dline_sc(target)), dline_dram(target));
+      env.backdoor.flip(int'(dline_sc(target)), dline_dram(target), 9, 40'h00_0000_0800);
+      start = events.size();
+      wait_rd(target, start, found);
+      env.wait_cycles(300);
+      if (env.backdoor.peek(int'(dline_sc(target)), dline_dram(target)) != original) begin
+        epm_log::error($sformatf("scrub did not write %s back corrected", dline_text(target)));
+      end
+      expect_counter(REG_ERR_CE, 1, "CE after the scrub");
+      env.apb.read(REG_FIRST_INFO, info);
+      if (!info[0] || info[2:1] != 2'd0 || !info[3]) begin
+        epm_log::error($sformatf("scrub CE capture 0x%08h, expected a valid CE with SCRUB set", info));
+      end
+
+      // DR-02: a host write admitted after the scrub read drops the write-back
+      race = epm_dline_t'(longint'(target) + 60 * stride);
+      if (reassign && dline_extent(race) == 0) write_back_reassign(race);
+      if (dline_extent(race) != 0) begin
+        epm_log::error($sformatf("scrub walk ahead is at %s, outside host %0d's extent 0",
+                                 dline_text(race), mem(0)));
+        env.finish();
+        return;
+      end
+      race_addr  = haddr_make(UNIT_OWN, int'(dline_region(race)), int'(race[9:0]));
+      host_write = send(mem(0), OPC_WRITE, CLASS_BW, race_addr);
+      wait_answer(host_write, 80000);
+      wait_landed(race, host_write.data);
+      env.backdoor.flip(int'(dline_sc(race)), dline_dram(race), 4, 40'h00_0000_0004);
+      for (int count = 0; count < 400; count++) begin
+        void'(send(mem(1), OPC_READ, CLASS_BW, bank_line(0, int'(dline_sc(race)), count % 4,
+                                                         count % 64)));
+      end
+      start = events.size();
+      wait_rd(race, start, found);
+      late = send(mem(0), OPC_WRITE, CLASS_LAT, race_addr);
+      wait_answer(late);
+      wait_all();
+      env.wait_cycles(1500);
+      stop_watch();
+      writes_after = 0;
+      for (int index = found; index < events.size(); index++) begin
+        if (events[index].cmd.cmd == CMD_WR && dline_of(events[index].sc, events[index].cmd) == race) begin
+          writes_after++;
+        end
+      end
+      epm_log::info($sformatf("%0d WR to %s after its scrub read", writes_after, dline_text(race)));
+      if (burst_data(env.backdoor.peek(int'(dline_sc(race)), dline_dram(race))) != late.data) begin
+        epm_log::error($sformatf("%s does not hold the host write that followed the scrub read",
+                                 dline_text(race)));
+      end
+      void'(send(mem(0), OPC_READ, CLASS_BW, race_addr));
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // Scheduler: write drain starts at the high watermark
+  // ==========================================================================
+
+  class epm_test_sched_drain extends epm_corner_test;
+    function new(input epm_env env);
+      super.new(env);
+    endfunction
+
+    virtual task run();
+      int             high;
+      int             low;
+      epm_host_req    writes[$];
+      epm_dram_addr_t drams[$];
+      realtime        issued[$];
+      realtime        step;
+      realtime        start;
+      realtime        stop;
+      realtime        above;
+      realtime        longest;
+      int             occupancy;
+      int             peak;
+      high = 16;
+      low  = 4;
+      early_write(REG_SCHED0, {18'h0, 6'(low), 2'h0, 6'(high)});
+      use_queues();
+      bring_up_early();
+      foreach (env.mem_hosts[index]) clear_regions(mem(index), '{0});
+
+      // Two hosts keep subchannel 0 full of reads while a third writes
+      for (int count = 0; count < 500; count++) begin
+        void'(send(mem(1), OPC_READ, CLASS_BW, bank_line(0, 0, random.range(0, 3), random.range(0, 63))));
+        void'(send(mem(2), OPC_READ, CLASS_BW, bank_line(0, 0, random.range(0, 3), random.range(0, 63))));
+      end
+      env.wait_cycles(200);
+      start_watch();
+      for (int count = 0; count < 64; count++) begin
+        writes.push_back(send(mem(0), OPC_WRITE, CLASS_BW, bank_line(0, 0, count % 4, count / 4 + 16 * (count % 4) % 64)));
+        drams.push_back(own_dram(mem(0), writes[count].addr));
+        env.wait_cycles(3);
+      end
+      wait_all();
+      stop_watch();
+
+      // First WR of each write at or after its completion
+      foreach (writes[index]) begin
+        issued.push_back(NEVER);
+        foreach (events[event_index]) begin
+          if (events[event_index].sc == 0 && events[event_index].cmd.cmd == CMD_WR &&
+              at_bank(events[event_index].cmd, drams[index]) &&
+              events[event_index].cmd.row == drams[index].row &&
+              events[event_index].cmd.col == drams[index].col &&
+              events[event_index].at >= writes[index].sent) begin
+            issued[index] = events[event_index].at;
+            break;
+          end
+        end
+        if (issued[index] == NEVER) epm_log::error({writes[index].text(), " never reached the PHY"});
+      end
+
+      // Completed but not issued host writes undercount the queue, so a
+      // long stretch above the high watermark is a drain that never began.
+      start   = writes[0].sent;
+      stop    = env.sb.last_response;
+      step    = CORE_PERIOD_PS;
+      above   = 0.0;
+      longest = 0.0;
+      peak    = 0;
+      for (realtime now = start; now < stop; now += step) begin
+        occupancy = 0;
+        foreach (writes[index]) begin
+          if (writes[index].answered <= now && issued[index] > now) occupancy++;
+        end
+        if (occupancy > peak) peak = occupancy;
+        if (occupancy >= high + 2) above += step;
+        else above = 0.0;
+        if (above > longest) longest = above;
+      end
+      epm_log::info($sformatf("host writes completed and not issued: peak %0d, longest stretch at WR_HIGH + 2 or more %.1f cycles (WR_HIGH %0d, WR_LOW %0d)",
+                              peak, longest / CORE_PERIOD_PS, high, low));
+      if (longest > 150.0 * CORE_PERIOD_PS) begin
+        epm_log::error("writes stayed above the high watermark without draining");
+      end
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // Selection
+  // ==========================================================================
+
+  function automatic epm_test make_test(input string name, input epm_env env);
+    epm_test_release_held     release_held;
+    epm_test_clear_slots      clear_slots;
+    epm_test_history_row_hit  history_row_hit;
+    epm_test_history_timing   history_timing;
+    epm_test_refresh_lat_wait refresh_lat_wait;
+    epm_test_drain_hit        drain_hit;
+    epm_test_model_t          model_t;
+    epm_test_model_e          model_e;
+    epm_test_reset_each       reset_each;
+    epm_test_reset_extent     reset_extent;
+    epm_test_refresh_rate     refresh_rate;
+    epm_test_fwq_traffic      fwq_traffic;
+    epm_test_sched_age        sched_age;
+    epm_test_page_close       page_close;
+    epm_test_error_log        error_log;
+    epm_test_scrub            scrub;
+    epm_test_sched_drain      sched_drain;
+    case (name)
+      "release_held": begin
+        release_held = new(env);
+        return release_held;
+      end
+      "clear_slots": begin
+        clear_slots = new(env);
+        return clear_slots;
+      end
+      "history_row_hit": begin
+        history_row_hit = new(env);
+        return history_row_hit;
+      end
+      "history_faw": begin
+        history_timing = new(env, 0, plusarg_int("faw", 48), 0);
+        return history_timing;
+      end
+      "history_edge": begin
+        history_timing = new(env, plusarg_int("edge", 16), 0, 40);
+        return history_timing;
+      end
+      "refresh_lat_wait": begin
+        refresh_lat_wait = new(env);
+        return refresh_lat_wait;
+      end
+      "drain_hit": begin
+        drain_hit = new(env);
+        return drain_hit;
+      end
+      "model_t1", "model_t2", "model_t3", "model_t4", "model_t6", "model_t7": begin
+        model_t = new(env, name.substr(7, 7).atoi());
+        return model_t;
+      end
+      "model_e1", "model_e3", "model_e4", "model_e5", "model_e6": begin
+        model_e = new(env, name.substr(7, 7).atoi());
+        return model_e;
+      end
+      "reset_each": begin
+        reset_each = new(env, 1'b0);
+        return reset_each;
+      end
+      "reset_twice": begin
+        reset_each = new(env, 1'b1);
+        return reset_each;
+      end
+      "reset_extent_core": begin
+        reset_extent = new(env, 1'b1);
+        return reset_extent;
+      end
+      "reset_extent_host": begin
+        reset_extent = new(env, 1'b0);
+        return reset_extent;
+      end
+      "refresh_same_bank": begin
+        refresh_rate = new(env, 1'b1);
+        return refresh_rate;
+      end
+      "refresh_all_bank": begin
+        refresh_rate = new(env, 1'b0);
+        return refresh_rate;
+      end
+      "fwq_traffic": begin
+        fwq_traffic = new(env);
+        return fwq_traffic;
+      end
+      "sched_age": begin
+        sched_age = new(env);
+        return sched_age;
+      end
+      "sched_drain": begin
+        sched_drain = new(env);
+        return sched_drain;
+      end
+      "page_close": begin
+        page_close = new(env);
+        return page_close;
+      end
+      "scrub": begin
+        scrub = new(env, 1'b0);
+        return scrub;
+      end
+      "model_e2": begin
+        scrub = new(env, 1'b1);
+        return scrub;
+      end
+      "error_log": begin
+        error_log = new(env);
+        return error_log;
+      end
+      default: return null;
+    endcase
+  endfunction
+
+endpackage
