@@ -11,13 +11,15 @@ YOSYS      ?= yosys
 JOBS       ?= $(shell nproc)
 TEST_LIMIT ?= 900
 
+# Every test build carries line, branch and user coverage. The same runs,
+# with assertions on, serve both the test and the coverage targets.
 VFLAGS     := --binary --timing --assert -Wall --x-initial unique -j $(JOBS) \
-              -CFLAGS -O1 -Idv/tb rtl/lint/waivers.vlt
+              --coverage-line --coverage-user -CFLAGS -O1 -Idv/tb rtl/lint/waivers.vlt
 BUILDS     := direct switched
 direct_TOP   := epm_direct_top
 switched_TOP := epm_switched_top
 
-.PHONY: all lint test elab model mutants clean unit top
+.PHONY: all lint test elab coverage formal model mutants clean unit top
 all: lint test elab
 
 # ---- Lint ----
@@ -52,6 +54,12 @@ TOP_TESTS  :=
 include $(wildcard dv/unit/*/unit.mk dv/ddr5/unit.mk syn/unit.mk)
 -include dv/top.mk
 
+# Test-plan cover points and formal properties in both top-level builds
+DV_BIND := dv/cover/epm_cover_host.sv dv/cover/epm_cover_core.sv dv/cover/epm_cover_bind.sv \
+           formal/cdc_fifo/epm_cdc_fifo_props.sv formal/cdc_fifo/epm_cdc_fifo_bind.sv
+direct_SRCS   += $(DV_BIND)
+switched_SRCS += $(DV_BIND)
+
 UNIT_RESULTS := $(patsubst %,$(RESULTS)/%.result,$(UNIT_TESTS))
 TOP_RESULTS  := $(patsubst %,$(RESULTS)/%.result,$(TOP_TESTS))
 
@@ -60,7 +68,7 @@ $(RESULTS)/$(1).result: $$($(1)_SRCS) rtl/lint/waivers.vlt
 	@mkdir -p $(RESULTS) $(BUILD)/unit
 	@RESULTS=$(RESULTS) dv/run_test.sh $(1) "$$($(1)_XFAIL)" $(TEST_LIMIT) \
 	  "$(VERILATOR) $(VFLAGS) $$($(1)_FLAGS) --top-module $$($(1)_TOP) -Mdir $(BUILD)/unit/$(1) $$($(1)_SRCS)" \
-	  "$(BUILD)/unit/$(1)/V$$($(1)_TOP) $$($(1)_ARGS)"
+	  "$(BUILD)/unit/$(1)/V$$($(1)_TOP) $$($(1)_ARGS) +verilator+coverage+file+$(RESULTS)/$(1).dat"
 endef
 $(foreach t,$(UNIT_TESTS),$(eval $(call unit_rule,$(t))))
 
@@ -78,7 +86,8 @@ define top_rule
 $(RESULTS)/$(1).result: $(BUILD)/top/$$($(1)_BUILD)/V$$($$($(1)_BUILD)_TB)
 	@mkdir -p $(RESULTS)
 	@RESULTS=$(RESULTS) dv/run_test.sh $(1) "$$($(1)_XFAIL)" $(TEST_LIMIT) "" \
-	  "$(BUILD)/top/$$($(1)_BUILD)/V$$($$($(1)_BUILD)_TB) $$($(1)_ARGS)"
+	  "$(BUILD)/top/$$($(1)_BUILD)/V$$($$($(1)_BUILD)_TB) $$($(1)_ARGS) \
+	  +verilator+coverage+file+$(RESULTS)/$(1).dat"
 endef
 $(foreach t,$(TOP_TESTS),$(eval $(call top_rule,$(t))))
 
@@ -89,6 +98,30 @@ test:
 	@rm -rf $(RESULTS)
 	@$(MAKE) --no-print-directory -k -j $(JOBS) unit top || true
 	@dv/summary.sh $(RESULTS) $(UNIT_TESTS) $(TOP_TESTS)
+
+# ---- Coverage ----
+# Merges the data of the test runs, running any test whose result is missing
+coverage:
+	@$(MAKE) --no-print-directory -k -j $(JOBS) unit top || true
+	@mkdir -p $(BUILD)/coverage
+	@verilator_coverage --write $(BUILD)/coverage/merged.dat $(wildcard $(RESULTS)/*.dat)
+	@python3 dv/coverage/report.py $(BUILD)/coverage/merged.dat dv/coverage/exclusions.tsv \
+	  doc/test_plan.rst
+
+# ---- Formal ----
+FORMAL_PROOFS := $(notdir $(patsubst %/,%,$(dir $(wildcard formal/*/*.sby))))
+
+formal-%:
+	@mkdir -p $(BUILD)/formal
+	@if sby -f -d $(BUILD)/formal/$* formal/$*/$*.sby > $(BUILD)/formal/$*.log 2>&1; then \
+	  echo "PASS   formal $* ($$(grep -o 'DONE.*' $(BUILD)/formal/$*.log | tail -1))"; \
+	else \
+	  echo "FAIL   formal $* ($$(grep -o 'DONE.*' $(BUILD)/formal/$*.log | tail -1), see $(BUILD)/formal/$*.log)"; \
+	  exit 1; \
+	fi
+
+formal:
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix formal-,$(FORMAL_PROOFS))
 
 # ---- Mutants ----
 # Units whose own tests pass; their rows of dv/mutants/mutants.tsv run here

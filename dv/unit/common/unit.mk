@@ -9,6 +9,7 @@ common_fifo_SRCS := rtl/pkg/epm_pkg.sv rtl/common/epm_fifo.sv $(TB_UTIL) dv/unit
 UNIT_TESTS += common_cdc_fifo
 common_cdc_fifo_TOP  := tb_epm_cdc_fifo
 common_cdc_fifo_SRCS := rtl/pkg/epm_pkg.sv rtl/common/epm_sync.sv rtl/common/epm_cdc_fifo.sv \
+                        formal/cdc_fifo/epm_cdc_fifo_props.sv formal/cdc_fifo/epm_cdc_fifo_bind.sv \
                         $(TB_UTIL) dv/unit/common/tb_epm_cdc_fifo.sv
 
 UNIT_TESTS += common_ram_1r1w

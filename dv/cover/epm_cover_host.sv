@@ -1,0 +1,45 @@
+// ============================================================================
+// epm_cover_host.sv  Test-plan cover points of one host lane
+// ============================================================================
+
+module epm_cover_host
+  import epm_pkg::*;
+(
+    input logic         i_clk,
+    input logic         i_rst_n,
+    input logic         i_req_valid,
+    input epm_req_msg_t i_req_msg,
+    input logic         i_rsp_valid,
+    input epm_rsp_msg_t i_rsp_msg
+);
+
+  // ---- Requests in flight on the lane ----
+  int outstanding_r = 0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) outstanding_r <= 0;
+    else outstanding_r <= outstanding_r + int'(i_req_valid) - int'(i_rsp_valid);
+  end
+
+  // ---- Opcodes and classes ----
+  c_op_read : cover property (@(posedge i_clk) i_req_valid && (i_req_msg.opcode == OPC_READ));
+  c_op_write : cover property (@(posedge i_clk) i_req_valid && (i_req_msg.opcode == OPC_WRITE));
+  c_op_other :
+  cover property (@(posedge i_clk)
+    i_req_valid && (i_req_msg.opcode != OPC_READ) && (i_req_msg.opcode != OPC_WRITE));
+  c_class_bw : cover property (@(posedge i_clk) i_req_valid && (i_req_msg.cls == CLASS_BW));
+  c_class_lat : cover property (@(posedge i_clk) i_req_valid && (i_req_msg.cls == CLASS_LAT));
+
+  // ---- Response status ----
+  c_sts_ok : cover property (@(posedge i_clk) i_rsp_valid && (i_rsp_msg.status == STS_OK));
+  c_sts_malformed :
+  cover property (@(posedge i_clk) i_rsp_valid && (i_rsp_msg.status == STS_MALFORMED));
+  c_sts_access : cover property (@(posedge i_clk) i_rsp_valid && (i_rsp_msg.status == STS_ACCESS));
+  c_sts_abort : cover property (@(posedge i_clk) i_rsp_valid && (i_rsp_msg.status == STS_ABORT));
+  c_rsp_poison : cover property (@(posedge i_clk) i_rsp_valid && i_rsp_msg.poison);
+
+  // ---- Host reset ----
+  c_host_reset_inflight : cover property (@(posedge i_clk) !i_rst_n && (outstanding_r > 0));
+  c_host_first_access : cover property (@(posedge i_clk) $rose(i_rst_n) ##1 i_req_valid);
+
+endmodule
