@@ -149,6 +149,8 @@ package epm_pkg;
   } epm_extcmd_t;
 
   // ---- Decoded request ----
+  // same_line marks a host read of the line of the last write of its host and
+  // class, set as the read enters the ingress pool.
   typedef enum logic [1:0] {
     SRC_HOST  = 2'd0,
     SRC_CLEAR = 2'd1,
@@ -172,6 +174,7 @@ package epm_pkg;
     epm_extent_id_t      extent;
     logic [REGION_W-1:0] region;
     logic                uncleared;
+    logic                same_line;
   } epm_dec_req_t;
 
   typedef logic [REGIONS-1:0] epm_clear_map_t;
@@ -340,6 +343,7 @@ package epm_pkg;
     logic [SC_W-1:0]   sc;
     epm_dram_addr_t    dram;
     logic [SYND_W-1:0] syndrome;
+    epm_entry_t        entry;
     epm_host_t         host;
     epm_haddr_t        haddr;
   } epm_err_report_t;
@@ -510,7 +514,12 @@ package epm_pkg;
     logic [ERR_COUNT_W-1:0] ue;
     logic [ERR_COUNT_W-1:0] access;
     logic [ERR_COUNT_W-1:0] malformed;
+    logic [ERR_COUNT_W-1:0] scrub_ce;
+    logic [ERR_COUNT_W-1:0] scrub_ue;
   } epm_err_counts_t;
+
+  // Counter clears, capture re-arm and scrub counter clear
+  localparam int ERR_CLEAR_W = 6;
 
   // Interrupt causes
   localparam int IRQ_W = 7;
