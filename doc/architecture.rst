@@ -86,6 +86,12 @@ writes the decoded request into the port's ingress pool or sends an error respon
 back to the port. The decoder never stalls, because a host may only send while it
 holds a request credit and every credit stands for a free pool slot.
 
+The switched pool holds 64 messages in 64 entries shared by both lanes. Each lane
+writes its data into a bank of its own with 64 lines, so both lanes can write in
+one cycle and either lane can fill the whole pool. Lane 0 takes the lowest free
+entry and lane 1 the highest. The slot number seen by admission is the lane and
+the entry, which names the bank to read and the lane of the response.
+
 Admission takes two stages. Stage A in the QoS unit arbitrates on registered
 summaries of the queue heads and grants at most two requests a cycle, to different
 subchannels and with at most one write from any pool bank. Stage B in the tracker
@@ -162,7 +168,7 @@ The large storage elements are listed below. Each sits behind ``epm_ram_1r1w``.
    Response buffer     128 x 512            one per direct port
                        256 x 512            switched port, two banks
    Ingress pool data   32 x 512             one per direct port
-                       64 x 512             switched port, two banks
+                       64 x 512             switched port, one per lane
    Histograms          16 x 32 or 256 x 32  one per lane
    ==================  ===================  ==============================
 

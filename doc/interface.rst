@@ -149,7 +149,9 @@ Request credits are kept per host and class. A host may send a message of class
 allocation registers are read when the port becomes ready, so a change takes
 effect at the next port reset or enable. The credits of one port must not sum to
 more than its pool, which holds 32 messages in the direct build and 64 in the
-switched build.
+switched build. In the switched build both lanes share the pool, so the fabric
+switch may carry any host on either lane and a host may change lanes between
+messages. Every credit of the port may be spent on one lane.
 
 A credit comes back when the message leaves the ingress pool at admission, or,
 for a message answered by an error response at decode, when that error response

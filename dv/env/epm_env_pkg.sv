@@ -128,6 +128,7 @@ package epm_env_pkg;
     int                               ports;
     int                               hosts;
     int                               mem_hosts[$];
+    int                               lane_map [MAX_HOSTS];
     epm_backdoor                      backdoor;
     epm_pool_model                    model;
     epm_scoreboard                    sb;
@@ -161,6 +162,9 @@ package epm_env_pkg;
       hosts         = switched ? MAX_HOSTS : DIRECT_PORTS;
       if (switched) mem_hosts = '{0, 5, 10, 15};
       else mem_hosts = '{0, 1, 2, 3};
+      // Switched build: the lane that carries each host's directed requests.
+      // Tests may move any host to either lane.
+      foreach (lane_map[host]) lane_map[host] = host % SWITCHED_LANES;
       random        = new(32'hE57E);
       model         = new(hosts);
       sb            = new(model, backdoor, ports, direct);
@@ -188,7 +192,7 @@ package epm_env_pkg;
     endfunction
 
     function int lane_of(input int host);
-      return switched ? host % SWITCHED_LANES : 0;
+      return switched ? lane_map[host] : 0;
     endfunction
 
     // Next host that owns memory, for ranges onto another owner's extent

@@ -56,7 +56,7 @@ module epm_qos
   localparam int NPOOLS = SWITCHED ? 1 : NLANES;
   localparam int POOL_LANES = SWITCHED ? NLANES : 1;
   localparam int POOL_HOSTS = SWITCHED ? MAX_HOSTS : 1;
-  localparam int BANK_SLOTS = POOL_DIRECT;
+  localparam int BANK_SLOTS = SWITCHED ? POOL_SWITCHED : POOL_DIRECT;
   localparam int POOL_SLOTS = POOL_LANES * BANK_SLOTS;
   localparam int SLOT_W = $clog2(POOL_SLOTS);
   localparam int BANK_SLOT_W = $clog2(BANK_SLOTS);

@@ -47,28 +47,49 @@ module epm_qos_pool
 
   localparam int QUEUE_W = (QUEUES > 1) ? $clog2(QUEUES) : 1;
 
-  // ---- Arrivals ----
-  logic [LANES-1:0]                  arrive;
-  logic [LANES-1:0][BANK_SLOT_W-1:0] arrive_index;
-  logic [LANES-1:0]                  arrive_found;
-  logic [LANES-1:0][     SLOT_W-1:0] arrive_slot;
-  logic [LANES-1:0][    QUEUE_W-1:0] arrive_queue;
-  logic [LANES-1:0]                  arrive_hold;
-  logic [LANES-1:0][ BANK_SLOTS-1:0] free_r;
-  logic [LANES-1:0][ BANK_SLOTS-1:0] free_nxt;
+  // ---- Slot numbering ----
+  // The pool holds BANK_SLOTS messages, whichever lanes they arrive on. Each
+  // lane has its own data bank of BANK_SLOTS lines and writes only that bank,
+  // so a slot number is {arrival lane, entry} and one entry is live in at most
+  // one bank. Headers and links are kept per entry.
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_arrive
-    logic [BANK_SLOTS-1:0] unused_free_grant;
+  // ---- Free entries ----
+  // Lane 0 takes the lowest free entry and lane 1 the highest, so two arrivals
+  // in one cycle never meet while the credits keep the pool from overflowing.
+  logic [BANK_SLOTS-1:0]                  free_r;
+  logic [BANK_SLOTS-1:0]                  free_nxt;
+  logic [BANK_SLOTS-1:0]                  free_reversed;
+  logic [     LANES-1:0][BANK_SLOT_W-1:0] arrive_index;
+  logic [     LANES-1:0]                  arrive_found;
+
+  for (genvar entry = 0; entry < BANK_SLOTS; entry++) begin : g_reverse
+    assign free_reversed[entry] = free_r[BANK_SLOTS-1-entry];
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_pick
+    logic [ BANK_SLOTS-1:0] unused_free_grant;
+    logic [BANK_SLOT_W-1:0] pick_index;
 
     epm_pick_first #(
         .N(BANK_SLOTS)
     ) u_free_pick (
-        .i_req  (free_r[lane]),
+        .i_req  ((lane == 0) ? free_r : free_reversed),
         .o_grant(unused_free_grant),
-        .o_index(arrive_index[lane]),
+        .o_index(pick_index),
         .o_valid(arrive_found[lane])
     );
 
+    assign arrive_index[lane] = (lane == 0) ? pick_index :
+        BANK_SLOT_W'(BANK_SLOTS - 1) - pick_index;
+  end
+
+  // ---- Arrivals ----
+  logic [LANES-1:0]              arrive;
+  logic [LANES-1:0][ SLOT_W-1:0] arrive_slot;
+  logic [LANES-1:0][QUEUE_W-1:0] arrive_queue;
+  logic [LANES-1:0]              arrive_hold;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_arrive
     assign arrive[lane] = i_req_valid[lane] && !i_bypass[lane] && !i_flush;
     assign arrive_slot[lane] = SLOT_W'(lane * BANK_SLOTS) | SLOT_W'(arrive_index[lane]);
     assign arrive_hold[lane] = i_req[lane].is_write && i_req[lane].uncleared &&
@@ -81,29 +102,23 @@ module epm_qos_pool
     end
   end
 
-  // ---- Free slots ----
-  localparam int BANK_INDEX_W = (LANES > 1) ? $clog2(LANES) : 1;
-
-  logic [1:0][BANK_INDEX_W-1:0] release_bank;
-
-  for (genvar k = 0; k < 2; k++) begin : g_release_bank
-    if (LANES > 1) begin : g_banked
-      assign release_bank[k] = i_release_slot[k][SLOT_W-1:BANK_SLOT_W];
-    end else begin : g_single
-      assign release_bank[k] = '0;
-    end
-  end
+  // ---- Free list update ----
+  function automatic logic [BANK_SLOT_W-1:0] entry_of(logic [SLOT_W-1:0] slot);
+    logic unused_bits;
+    unused_bits = ^slot;
+    return slot[BANK_SLOT_W-1:0];
+  endfunction
 
   always_comb begin
     free_nxt = free_r;
     for (int lane = 0; lane < LANES; lane++) begin
       if (arrive[lane]) begin
-        free_nxt[lane][arrive_index[lane]] = 1'b0;
+        free_nxt[arrive_index[lane]] = 1'b0;
       end
     end
     for (int k = 0; k < 2; k++) begin
       if (i_release_valid[k]) begin
-        free_nxt[release_bank[k]][i_release_slot[k][BANK_SLOT_W-1:0]] = 1'b1;
+        free_nxt[entry_of(i_release_slot[k])] = 1'b1;
       end
     end
     if (i_flush) begin
@@ -120,27 +135,27 @@ module epm_qos_pool
   end
 
   // ---- Slot headers ----
-  epm_dec_req_t header_r[POOL_SLOTS];
+  epm_dec_req_t header_r[BANK_SLOTS];
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       if (arrive[lane]) begin
-        header_r[arrive_slot[lane]] <= i_req[lane];
+        header_r[arrive_index[lane]] <= i_req[lane];
       end
     end
   end
 
   for (genvar slot = 0; slot < POOL_SLOTS; slot++) begin : g_header
-    assign o_header[slot] = header_r[slot];
+    assign o_header[slot] = header_r[slot%BANK_SLOTS];
   end
 
   // ---- Links ----
-  // Each slot holds the index and the head summary of the slot queued behind
+  // Each entry holds the slot and the head summary of the slot queued behind
   // it, so a pop loads the next head summary without a second lookup.
-  logic [SLOT_W-1:0]              link_slot_r  [POOL_SLOTS];
-  logic [  SC_W-1:0]              link_sc_r    [POOL_SLOTS];
-  logic                           link_write_r [POOL_SLOTS];
-  logic                           link_hold_r  [POOL_SLOTS];
+  logic [SLOT_W-1:0]              link_slot_r  [BANK_SLOTS];
+  logic [  SC_W-1:0]              link_sc_r    [BANK_SLOTS];
+  logic                           link_write_r [BANK_SLOTS];
+  logic                           link_hold_r  [BANK_SLOTS];
 
   logic [ LANES-1:0]              link_we;
   logic [ LANES-1:0][ SLOT_W-1:0] link_addr;
@@ -168,10 +183,10 @@ module epm_qos_pool
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       if (link_we[lane]) begin
-        link_slot_r[link_addr[lane]]  <= arrive_slot[lane];
-        link_sc_r[link_addr[lane]]    <= i_req[lane].sc;
-        link_write_r[link_addr[lane]] <= i_req[lane].is_write;
-        link_hold_r[link_addr[lane]]  <= arrive_hold[lane];
+        link_slot_r[entry_of(link_addr[lane])]  <= arrive_slot[lane];
+        link_sc_r[entry_of(link_addr[lane])]    <= i_req[lane].sc;
+        link_write_r[entry_of(link_addr[lane])] <= i_req[lane].is_write;
+        link_hold_r[entry_of(link_addr[lane])]  <= arrive_hold[lane];
       end
     end
   end
@@ -226,10 +241,10 @@ module epm_qos_pool
       head_hold_nxt[q]  = head_hold_r[q];
 
       if (pop && !refill) begin
-        head_slot_nxt[q]  = link_slot_r[head_slot_r[q]];
-        head_sc_nxt[q]    = link_sc_r[head_slot_r[q]];
-        head_write_nxt[q] = link_write_r[head_slot_r[q]];
-        head_hold_nxt[q]  = link_hold_r[head_slot_r[q]];
+        head_slot_nxt[q]  = link_slot_r[entry_of(head_slot_r[q])];
+        head_sc_nxt[q]    = link_sc_r[entry_of(head_slot_r[q])];
+        head_write_nxt[q] = link_write_r[entry_of(head_slot_r[q])];
+        head_hold_nxt[q]  = link_hold_r[entry_of(head_slot_r[q])];
       end else if (refill && first_found) begin
         head_slot_nxt[q]  = first_slot;
         head_sc_nxt[q]    = first_sc;
@@ -299,13 +314,20 @@ module epm_qos_pool
     for (int q = 0; q < QUEUES; q++) begin
       queued_total = queued_total + $bits(queued_total)'(count_r[q]);
     end
-    used_slots = $bits(used_slots)'(POOL_SLOTS - $countones(free_r));
+    used_slots = $bits(used_slots)'(BANK_SLOTS - $countones(free_r));
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_checks
     a_slot_available :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) arrive[lane] |-> arrive_found[lane])
-    else $error("epm_qos_pool: arrival on lane %0d with no free slot in its bank", lane);
+    else $error("epm_qos_pool: arrival on lane %0d with the pool full", lane);
+  end
+
+  if (LANES > 1) begin : g_pair_checks
+    a_arrivals_distinct :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      &arrive |-> arrive_index[0] != arrive_index[1])
+    else $error("epm_qos_pool: two arrivals for the last free entry, credits exceed the pool");
   end
 
   for (genvar q = 0; q < QUEUES; q++) begin : g_queue_checks
@@ -314,7 +336,7 @@ module epm_qos_pool
     else $error("epm_qos_pool: pop of empty queue %0d", q);
 
     a_count_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r[q]) <= POOL_SLOTS)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r[q]) <= BANK_SLOTS)
     else $error("epm_qos_pool: queue %0d count beyond the pool", q);
   end
 
@@ -322,13 +344,18 @@ module epm_qos_pool
     a_release_used :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_release_valid[k] |->
-      !free_r[release_bank[k]][i_release_slot[k][BANK_SLOT_W-1:0]])
+      !free_r[entry_of(
+        i_release_slot[k]
+    )])
     else $error("epm_qos_pool: release of a free slot");
   end
 
   a_release_distinct :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    &i_release_valid |-> i_release_slot[0] != i_release_slot[1])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &i_release_valid |-> entry_of(
+      i_release_slot[0]
+  ) != entry_of(
+      i_release_slot[1]
+  ))
   else $error("epm_qos_pool: one slot released twice in a cycle");
 
   a_queued_within_used :
