@@ -174,6 +174,7 @@ module epm_addr_decode
         req_r.extent      <= s1_extent_r;
         req_r.region      <= region;
         req_r.uncleared   <= uncleared;
+        req_r.haddr_high  <= s1_addr_r[HADDR_W-1-:HOST_EXT_W];
 
         err_r.lane        <= epm_lane_t'(LANE);
         err_r.opcode      <= s1_opcode_r;

@@ -293,17 +293,18 @@ module epm_clear_engine
 
   always_ff @(posedge i_clk) begin
     if (load) begin
-      out_req_r.source    <= SRC_CLEAR;
-      out_req_r.is_write  <= 1'b1;
-      out_req_r.cls       <= CLASS_BW;
-      out_req_r.lane      <= '0;
-      out_req_r.host      <= '0;
-      out_req_r.tag       <= '0;
-      out_req_r.sc        <= cursor_sc;
-      out_req_r.dram      <= cursor_dram;
-      out_req_r.extent    <= slot_extent_r[cursor.slot];
-      out_req_r.region    <= cursor.region;
-      out_req_r.uncleared <= 1'b0;
+      out_req_r.source     <= SRC_CLEAR;
+      out_req_r.is_write   <= 1'b1;
+      out_req_r.cls        <= CLASS_BW;
+      out_req_r.lane       <= '0;
+      out_req_r.host       <= '0;
+      out_req_r.tag        <= '0;
+      out_req_r.sc         <= cursor_sc;
+      out_req_r.dram       <= cursor_dram;
+      out_req_r.extent     <= slot_extent_r[cursor.slot];
+      out_req_r.region     <= cursor.region;
+      out_req_r.uncleared  <= 1'b0;
+      out_req_r.haddr_high <= '0;
     end
   end
 

@@ -161,17 +161,19 @@ package epm_pkg;
   typedef logic [LANE_W-1:0] epm_lane_t;
 
   typedef struct packed {
-    epm_source_e         source;
-    logic                is_write;
-    epm_class_e          cls;
-    epm_lane_t           lane;
-    epm_host_t           host;
-    epm_tag_t            tag;
-    logic [SC_W-1:0]     sc;
-    epm_dram_addr_t      dram;
-    epm_extent_id_t      extent;
-    logic [REGION_W-1:0] region;
-    logic                uncleared;
+    epm_source_e           source;
+    logic                  is_write;
+    epm_class_e            cls;
+    epm_lane_t             lane;
+    epm_host_t             host;
+    epm_tag_t              tag;
+    logic [SC_W-1:0]       sc;
+    epm_dram_addr_t        dram;
+    epm_extent_id_t        extent;
+    logic [REGION_W-1:0]   region;
+    logic                  uncleared;
+    // Host address bits 47:28, for error capture after decode
+    logic [HOST_EXT_W-1:0] haddr_high;
   } epm_dec_req_t;
 
   typedef logic [REGIONS-1:0] epm_clear_map_t;

@@ -60,6 +60,25 @@ module epm_tracker
 
   localparam int LANE_INDEX_W = $clog2(NLANES);
 
+  // ---- Host line address ----
+  // Bits 21:0 of the host line address are the device line offset within its
+  // extent, so they are rebuilt from the DRAM fields. Bits 41:22 travel with
+  // the request.
+  function automatic epm_haddr_t host_line(epm_dec_req_t req);
+    logic [27:6] offset;
+    logic        unused_bits;
+
+    unused_bits   = ^req;
+    offset[7:6]   = req.dram.col[1:0];
+    offset[9:8]   = req.sc;
+    offset[13:10] = req.dram.col[5:2];
+    offset[15:14] = req.dram.bank ^ req.dram.row[1:0];
+    offset[18:16] = req.dram.bg ^ req.dram.row[4:2];
+    offset[19]    = req.dram.rank;
+    offset[27:20] = req.dram.row[7:0];
+    return {req.haddr_high, offset};
+  endfunction
+
   // ---- Stage B checks ----
   // Host requests are rechecked against the live extent table, and reads are
   // zero filled against the live clear maps, because either can change while a
@@ -232,8 +251,6 @@ module epm_tracker
         reject_retire_r[k].valid <= reject[k] && !i_adm_req[k].is_write;
         reject_retire_r[k].host <= i_adm_req[k].host;
 
-        // The request no longer carries its host address, so an access error
-        // found here reports the device line instead and a zero host address.
         err_r[k].valid <= reject[k];
         err_r[k].kind <= ERR_ACCESS;
         err_r[k].scrub <= 1'b0;
@@ -241,7 +258,7 @@ module epm_tracker
         err_r[k].dram <= i_adm_req[k].dram;
         err_r[k].syndrome <= '0;
         err_r[k].host <= i_adm_req[k].host;
-        err_r[k].haddr <= '0;
+        err_r[k].haddr <= host_line(i_adm_req[k]);
       end
       clr_admitted_r <= (accept[0] && (i_adm_req[0].source == SRC_CLEAR)) ||
           (accept[1] && (i_adm_req[1].source == SRC_CLEAR));

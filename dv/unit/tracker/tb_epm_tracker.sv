@@ -165,6 +165,8 @@ module tb_epm_tracker;
   // Expectations for registered outputs
   epm_short_rsp_t [1:0] rsp_expect;
   bit [1:0] rsp_expect_gen;
+  epm_haddr_t haddr_expect[2];
+  epm_haddr_t haddr_of[bit [30:0]];
   epm_retire_evt_t [1:0] reject_expect;
   epm_retire_evt_t [SC-1:0] drop_expect;
   bit clr_expect;
@@ -241,6 +243,9 @@ module tb_epm_tracker;
     req.dram.row     = byte_addr[36:20];
     req.extent       = byte_addr[36:28];
     req.region       = byte_addr[27:16];
+    // The high host address bits are any value fixed per line
+    req.haddr_high   = HOST_EXT_W'({req.sc, req.dram} * 32'h9E37_79B1 >> 5);
+    haddr_of[key_of(req)] = {req.haddr_high, byte_addr[27:6]};
     return req;
   endfunction
 
@@ -281,8 +286,9 @@ module tb_epm_tracker;
           clear_lines[sc].push_back(make_line(CLEAR_EXTENT, region, sc, 0, i));
         end
       end
-      bad_lines[sc].push_back(make_line(FREE_EXTENT, 0, sc, 0, 0));
-      bad_lines[sc].push_back(make_line(DRAIN_EXTENT, 0, sc, 0, 1));
+      bad_lines[sc].push_back(make_line(FREE_EXTENT, $urandom_range(4095), sc, $urandom_range(15),
+                                        0));
+      bad_lines[sc].push_back(make_line(DRAIN_EXTENT, $urandom_range(4095), sc, 0, 1));
       // Another host's extent, used by a host that does not own it
       bad_lines[sc].push_back(make_line(HOST_EXTENT + 3, 0, sc, 1, 1));
     end
@@ -678,7 +684,8 @@ module tb_epm_tracker;
       end
       if (err_report[k].valid != (rsp_expect[k].valid && rsp_expect[k].status == STS_ACCESS) ||
           (err_report[k].valid && (err_report[k].kind != ERR_ACCESS ||
-                                   err_report[k].host != rsp_expect[k].host))) begin
+                                   err_report[k].host != rsp_expect[k].host ||
+                                   err_report[k].haddr != haddr_expect[k]))) begin
         fail($sformatf("error report %0d does not match the reject", k));
       end
     end
@@ -880,6 +887,7 @@ module tb_epm_tracker;
         rsp_expect[k].tag    = req.tag;
         if (!owner_ok(req)) begin
           rejects++;
+          haddr_expect[k] = haddr_of[key];
           rsp_expect[k].valid  = 1'b1;
           rsp_expect[k].status = STS_ACCESS;
           if (!req.is_write) begin
