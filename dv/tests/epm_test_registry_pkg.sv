@@ -10,6 +10,7 @@ package epm_test_registry_pkg;
   function automatic epm_test make_test(input string name, input epm_env env);
     epm_test test;
     test = epm_tests_pkg::make_test(name, env);
+    if (test == null) test = epm_tests_port_pkg::make_test(name, env);
     return test;
   endfunction
 
