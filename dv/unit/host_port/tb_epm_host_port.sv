@@ -281,6 +281,10 @@ module tb_epm_host_port
   bit           order_violation = 1'b0;
   bit           stall_host                       [HOSTS];
   int           idle_read_uid = 0;
+  bit           rotation_on = 1'b0;
+  int           rotation_host = 0;
+  int           rotation_in                      [   $];
+  int           rotation_out                     [   $];
 
   // ---- Results ----
   int           sent_count = 0;
@@ -307,6 +311,7 @@ module tb_epm_host_port
   int           lat_skipped = 0;
   longint       core_reset_time = -1_000_000_000;
   int           order_checks = 0;
+  int           rotation_checks = 0;
   int           malformed_reports = 0;
   int           retire_count = 0;
   longint       req_latency_min = 64'h7fff_ffff;
@@ -625,6 +630,10 @@ module tb_epm_host_port
         rsp_latency_max = (rsp_ps > rsp_latency_max) ? rsp_ps : rsp_latency_max;
         idle_samples++;
       end
+    end
+
+    if (rotation_on && (h == rotation_host) && is_read_ok && (txn.msg.cls == CLASS_LAT)) begin
+      rotation_out.push_back(uid);
     end
 
     if (watch_order && (h == watch_host)) begin
@@ -1079,6 +1088,9 @@ module tb_epm_host_port
             db[work.uid].accept_cycle = core_cycle;
             db[work.uid].line_time = $time - CORE_PERIOD;
           end
+          if (rotation_on && (work.uid > 0) && (work.host == rotation_host) && work.lat) begin
+            rotation_in.push_back(work.uid);
+          end
         end
         while ((line_q[l].size() != 0) && (line_q[l][0].gen != port_gen)) begin
           automatic work_t work = line_q[l].pop_front();
@@ -1253,6 +1265,56 @@ module tb_epm_host_port
     if (count < 10) begin
       $fatal(1, "tb: latency order check sent only %0d messages", count);
     end
+  endtask
+
+  // Latency-class lines that wait together leave in the rotation order of
+  // their buffer slots, which is their arrival order into an empty buffer.
+  // Latency-class write completions of the same host are taken in between,
+  // and the line pick must keep its place while they go.
+  task automatic check_line_rotation(int h);
+    int uid;
+    int start;
+    int reads = 0;
+
+    while (bogus_lines != 0) begin
+      host_wait(10);
+    end
+    drain(40000);
+    host_wait(50);
+    empty_credits(h, 0);
+    rotation_in.delete();
+    rotation_out.delete();
+    rotation_host = h;
+    rotation_on   = 1'b1;
+    for (int i = 0; i < 12; i++) begin
+      int t = pick_tag(h);
+      if (t < 0) begin
+        $fatal(1, "tb: host %0d has no free tag for the rotation check", h);
+      end
+      directed_send(0, h, t, (i % 2 == 0) ? OPC_READ : OPC_WRITE, 1'b1, OUT_OK, uid);
+      reads += (i % 2 == 0);
+    end
+    host_wait(400);
+    withhold_until[h] = 0;
+    drain(20000);
+    rotation_on = 1'b0;
+
+    if ((rotation_in.size() != reads) || (rotation_out.size() != reads)) begin
+      $fatal(1, "tb: rotation check saw %0d lines in and %0d out, expected %0d",
+             rotation_in.size(), rotation_out.size(), reads);
+    end
+    start = -1;
+    foreach (rotation_in[i]) begin
+      if (rotation_in[i] == rotation_out[0]) begin
+        start = i;
+      end
+    end
+    for (int i = 0; i < reads; i++) begin
+      if ((start < 0) || (rotation_out[i] != rotation_in[(start+i)%reads])) begin
+        $fatal(1, "tb: latency-class line %0d of host %0d left out of rotation order", i, h);
+      end
+    end
+    rotation_checks++;
   endtask
 
   // Every malformed case, directed
@@ -1646,6 +1708,12 @@ module tb_epm_host_port
       check_latency_first(1);
     end
 
+    $display("tb: latency-class line rotation");
+    check_line_rotation(h0);
+    if (SWITCHED) begin
+      check_line_rotation(9);
+    end
+
     $display("tb: malformed messages");
     check_malformed(h0);
 
@@ -1724,8 +1792,9 @@ module tb_epm_host_port
         sent_count, answered, answered_read, answered_write, answered_malformed, answered_access,
         answered_poison);
     $display(
-        "tb: cases opcode %0d class %0d host %0d tag %0d pair %0d, overflow %0d, order checks %0d",
-        case_opcode, case_class, case_host, case_tag, case_pair, overflow_sent, order_checks);
+        "tb: cases opcode %0d class %0d host %0d tag %0d pair %0d, overflow %0d, order checks %0d, rotation checks %0d",
+        case_opcode, case_class, case_host, case_tag, case_pair, overflow_sent, order_checks,
+        rotation_checks);
     $display(
         "tb: resets host %0d core %0d enable %0d, first messages %0d sent %0d answered, latency samples %0d (%0d lost to a core reset), retires %0d",
         host_resets, core_resets, enable_toggles, first_sent, first_answered, lat_checked,
