@@ -63,13 +63,15 @@ $(RESULTS)/$(1).result: $$($(1)_SRCS) rtl/lint/waivers.vlt
 endef
 $(foreach t,$(UNIT_TESTS),$(eval $(call unit_rule,$(t))))
 
+# A failed build removes the old binary, so that its tests fail instead of
+# running a model of older sources.
 define build_rule
 $(BUILD)/top/$(1)/V$$($(1)_TB): $$($(1)_SRCS) rtl/lint/waivers.vlt
 	@mkdir -p $(BUILD)/top
 	@echo "build: $(1)"
 	@$(VERILATOR) $(VFLAGS) $$($(1)_FLAGS) --top-module $$($(1)_TB) -Mdir $(BUILD)/top/$(1) \
 	  $$($(1)_SRCS) > $(BUILD)/top/$(1).build.log 2>&1 || \
-	  { echo "build: $(1) failed, see $(BUILD)/top/$(1).build.log"; touch $(BUILD)/top/$(1).failed; }
+	  { echo "build: $(1) failed, see $(BUILD)/top/$(1).build.log"; rm -f $$@; }
 endef
 $(foreach b,$(TOP_BUILDS),$(eval $(call build_rule,$(b))))
 
