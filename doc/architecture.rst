@@ -94,6 +94,18 @@ compares the line against the 64 entries of its partition, allocates the entry a
 writes the write data into the subchannel's write buffer. A request that reaches an
 empty QoS unit skips stage A.
 
+Each queue has one park. A host write to an uncleared region leaves its queue head
+for the park, keeping its pool slot, and raises the demand clear of its region. A
+read that enters the pool is marked when it goes to the line of the last write of
+its queue. While the park is full, the queue head may be granted only if it is an
+unmarked read, and the released park is granted ahead of the head. Writes never
+pass the park, so a marked read at the head always refers to the parked write.
+
+The background clear competes at two ranks. Behind its minimum rate it ranks above
+the bandwidth class. Otherwise it is granted only to a subchannel with no read in
+the tracker or the admission pipeline and fewer than 8 writes, so that it fills
+idle capacity without starting a write drain.
+
 4 Tracker and Hazards
 =====================
 

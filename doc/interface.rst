@@ -782,8 +782,8 @@ background clear is admitted on idle capacity (rank 6) to subchannel ``s`` only
 when all of the conditions below hold in that core cycle:
 
 * no host request is admitted to ``s``,
-* no host read of ``s`` is in the tracker, in stage B or in the cycle between
-  the grant and stage B,
+* no read of ``s`` (host or scrub) is in the tracker, in stage B or in the
+  cycle between the grant and stage B,
 * fewer than 8 writes of ``s`` are in the tracker, in stage B or in the cycle
   between the grant and stage B.
 
@@ -818,10 +818,10 @@ taken in core cycle ``n - 2``.
    ========  ====================================================================
    Quantity  Meaning
    ========  ====================================================================
-   ``Q``     Requests of host ``h`` in the ingress pool, both classes. A request
-             is counted from the cycle after it is written into the pool until
-             the cycle in which admission grants it. A read that skips stage A
-             is never counted.
+   ``Q``     Requests of host ``h`` in the ingress pool, both classes, parked
+             writes included. A request is counted from the cycle after it is
+             written into the pool up to and including the cycle in which
+             admission grants it. A read that skips stage A is never counted.
    ``C``     ``CREDITS_LAT + CREDITS_BW`` of host ``h``
    ``B``     1 when host ``h`` has a bandwidth-class request in the pool and is
              out of profile (section 12.1), else 0

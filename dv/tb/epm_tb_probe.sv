@@ -33,18 +33,18 @@ module epm_tb_probe
   longint clear_demand;
   longint clear_behind;
   longint clear_ready;
-  longint trk_reads     [SUBCHANNELS];
-  longint trk_writes    [SUBCHANNELS];
-  longint queue_reads   [SUBCHANNELS];
-  longint queue_writes  [SUBCHANNELS];
-  longint drain         [SUBCHANNELS];
-  longint rd_cmds       [SUBCHANNELS];
-  longint wr_cmds       [SUBCHANNELS];
-  longint line_stall    [PORTS];
-  longint line_moves    [PORTS];
-  longint rsp_buffered  [PORTS];
-  longint rsp_credits   [PORTS];
-  longint reads_out     [PORTS];
+  longint trk_reads    [SUBCHANNELS];
+  longint trk_writes   [SUBCHANNELS];
+  longint queue_reads  [SUBCHANNELS];
+  longint queue_writes [SUBCHANNELS];
+  longint drain        [SUBCHANNELS];
+  longint rd_cmds      [SUBCHANNELS];
+  longint wr_cmds      [SUBCHANNELS];
+  longint line_stall   [      PORTS];
+  longint line_moves   [      PORTS];
+  longint rsp_buffered [      PORTS];
+  longint rsp_credits  [      PORTS];
+  longint reads_out    [      PORTS];
 
   initial begin
     enabled = $test$plusargs("probe");
@@ -100,7 +100,7 @@ module epm_tb_probe
       for (int q = 0; q < QUEUES; q++) begin
         pooled += longint'(tb_direct.u_dut.u_core.u_qos.queue_count[q]);
       end
-      heads    += $countones(tb_direct.u_dut.u_core.u_qos.head_valid);
+      heads += $countones(tb_direct.u_dut.u_core.u_qos.head_valid);
       eligible += $countones(tb_direct.u_dut.u_core.u_qos.req_valid[QUEUES-1:0]);
       for (int q = 0; q < QUEUES; q++) begin
         if (tb_direct.u_dut.u_core.u_qos.head_valid[q] &&
@@ -140,13 +140,13 @@ module epm_tb_probe
       if (tb_direct.u_dut.u_core.u_qos.behind[0]) clear_behind++;
       if (!tb_direct.u_dut.u_core.u_qos.clear_empty) clear_ready++;
       for (int sc = 0; sc < SUBCHANNELS; sc++) begin
-        trk_reads[sc]  += PART_ENTRIES - longint'(tb_direct.u_dut.u_core.free_read[sc]);
+        trk_reads[sc] += PART_ENTRIES - longint'(tb_direct.u_dut.u_core.free_read[sc]);
         trk_writes[sc] += PART_ENTRIES - longint'(tb_direct.u_dut.u_core.free_write[sc]);
       end
-      queue_reads[0]  += $countones(tb_direct.u_dut.u_core.g_sc[0].u_sched.rd_valid);
-      queue_reads[1]  += $countones(tb_direct.u_dut.u_core.g_sc[1].u_sched.rd_valid);
-      queue_reads[2]  += $countones(tb_direct.u_dut.u_core.g_sc[2].u_sched.rd_valid);
-      queue_reads[3]  += $countones(tb_direct.u_dut.u_core.g_sc[3].u_sched.rd_valid);
+      queue_reads[0] += $countones(tb_direct.u_dut.u_core.g_sc[0].u_sched.rd_valid);
+      queue_reads[1] += $countones(tb_direct.u_dut.u_core.g_sc[1].u_sched.rd_valid);
+      queue_reads[2] += $countones(tb_direct.u_dut.u_core.g_sc[2].u_sched.rd_valid);
+      queue_reads[3] += $countones(tb_direct.u_dut.u_core.g_sc[3].u_sched.rd_valid);
       queue_writes[0] += $countones(tb_direct.u_dut.u_core.g_sc[0].u_sched.wr_valid);
       queue_writes[1] += $countones(tb_direct.u_dut.u_core.g_sc[1].u_sched.wr_valid);
       queue_writes[2] += $countones(tb_direct.u_dut.u_core.g_sc[2].u_sched.wr_valid);
@@ -190,22 +190,25 @@ module epm_tb_probe
     string text;
     $display("probe: %0d cycles, arrivals %.3f/cycle, pooled %.1f, heads %.2f, eligible %.2f",
              cycles, mean(arrivals), mean(pooled), mean(heads), mean(eligible));
-    $display("probe: blocked heads per cycle: held %.2f, no tracker entry %.2f, read limit %.2f, profile %.2f",
-             mean(held), mean(no_entry), mean(no_limit), mean(out_profile));
+    $display(
+        "probe: blocked heads per cycle: held %.2f, no tracker entry %.2f, read limit %.2f, profile %.2f",
+        mean(held), mean(no_entry), mean(no_limit), mean(out_profile));
     $display("probe: grants/cycle host %.3f clear %.3f bypass %.3f, admitted host %.3f clear %.3f",
-             mean(grants_host), mean(grants_clear), mean(bypasses), mean(adm_host),
-             mean(adm_clear));
-    $display("probe: clear ready %.3f, at demand rank %.3f, behind its minimum rate %.3f",
-             mean(clear_ready), mean(clear_demand), mean(clear_behind));
+             mean(grants_host), mean(grants_clear), mean(bypasses), mean(adm_host), mean(adm_clear
+             ));
+    $display("probe: clear ready %.3f, at demand rank %.3f, behind its minimum rate %.3f", mean(
+             clear_ready), mean(clear_demand), mean(clear_behind));
     for (int sc = 0; sc < SUBCHANNELS; sc++) begin
-      $display("probe: sc%0d tracker reads %5.1f writes %5.1f, queue reads %5.1f writes %5.1f, drain %4.2f, RD %.3f WR %.3f per cycle",
-               sc, mean(trk_reads[sc]), mean(trk_writes[sc]), mean(queue_reads[sc]),
-               mean(queue_writes[sc]), mean(drain[sc]), mean(rd_cmds[sc]), mean(wr_cmds[sc]));
+      $display(
+          "probe: sc%0d tracker reads %5.1f writes %5.1f, queue reads %5.1f writes %5.1f, drain %4.2f, RD %.3f WR %.3f per cycle",
+          sc, mean(trk_reads[sc]), mean(trk_writes[sc]), mean(queue_reads[sc]), mean(
+          queue_writes[sc]), mean(drain[sc]), mean(rd_cmds[sc]), mean(wr_cmds[sc]));
     end
     for (int port = 0; port < PORTS; port++) begin
-      $display("probe: port%0d line moves %.3f stalls %.3f, response buffer %5.1f, response credits %5.1f, reads outstanding %5.1f",
-               port, mean(line_moves[port]), mean(line_stall[port]), mean(rsp_buffered[port]),
-               mean(rsp_credits[port]), mean(reads_out[port]));
+      $display(
+          "probe: port%0d line moves %.3f stalls %.3f, response buffer %5.1f, response credits %5.1f, reads outstanding %5.1f",
+          port, mean(line_moves[port]), mean(line_stall[port]), mean(rsp_buffered[port]), mean(
+          rsp_credits[port]), mean(reads_out[port]));
     end
   endfunction
 

@@ -173,7 +173,7 @@ module epm_qos
   // ---- Queue pools and lanes ----
   // Queue q belongs to host q/2, class q%2. A direct pool is one host on one
   // lane, and the switched pool's slot index carries the lane in its top bit.
-  logic      [QUEUES-1:0][POOL_W-1:0] queue_pool;
+  logic [QUEUES-1:0][POOL_W-1:0] queue_pool;
 
   for (genvar q = 0; q < QUEUES; q++) begin : g_queue_map
     if (SWITCHED) begin : g_switched
@@ -203,9 +203,9 @@ module epm_qos
       logic [LINE_KEY_W-1:0] line;
 
       queue = QUEUE_W'(2 * int'(arrive_req[lane].host) + int'(arrive_req[lane].cls));
-      line  = {arrive_req[lane].sc, arrive_req[lane].dram};
+      line = {arrive_req[lane].sc, arrive_req[lane].dram};
 
-      pool_req[lane]           = arrive_req[lane];
+      pool_req[lane] = arrive_req[lane];
       pool_req[lane].same_line = !arrive_req[lane].is_write && last_valid_nxt[queue] &&
           (last_line_nxt[queue] == line);
       if (i_req_valid[lane] && arrive_req[lane].is_write) begin
@@ -434,8 +434,13 @@ module epm_qos
     assign limit   = i_qos_host[host].read_limit;
 
     // The three possible counts are compared before the grants are known
+    logic [2:0] option_below_one;
+    logic [2:0] option_below_two;
+
     for (genvar inc = 0; inc < 3; inc++) begin : g_option
       assign option[inc] = (LIMIT_W + 2)'(settled) + (LIMIT_W + 2)'(inc);
+      assign option_below_one[inc] = option[inc] < (LIMIT_W + 2)'(limit);
+      assign option_below_two[inc] = option[inc] + 1'b1 < (LIMIT_W + 2)'(limit);
     end
 
     always_ff @(posedge i_clk) begin
@@ -447,8 +452,8 @@ module epm_qos
       end else begin
         reads_r[host]        <= LIMIT_W'(option[read_grants[host]]);
         retire_count_r[host] <= retire_count;
-        below_one_r[host]    <= option[read_grants[host]] < (LIMIT_W + 2)'(limit);
-        below_two_r[host]    <= option[read_grants[host]] + 1'b1 < (LIMIT_W + 2)'(limit);
+        below_one_r[host]    <= option_below_one[read_grants[host]];
+        below_two_r[host]    <= option_below_two[read_grants[host]];
       end
     end
   end
@@ -457,8 +462,8 @@ module epm_qos
   logic           [QUEUES-1:0]                               park_take;
   logic           [QUEUES-1:0]                               park_valid;
   logic           [QUEUES-1:0]                               park_ready;
-  logic           [QUEUES-1:0][                  SLOT_W-1:0] park_slot;
-  logic           [QUEUES-1:0][                    SC_W-1:0] park_sc;
+  logic           [QUEUES-1:0][    SLOT_W-1:0]               park_slot;
+  logic           [QUEUES-1:0][      SC_W-1:0]               park_sc;
   logic           [QUEUES-1:0]                               park_grant;
   logic           [QUEUES-1:0]                               head_same_line;
   epm_extent_id_t [NPOOLS-1:0][POOL_SLOTS-1:0]               slot_extent;
@@ -648,10 +653,9 @@ module epm_qos
     end
   end
 
-  assign park_grant          = (grant[0][QUEUES-1:0] | grant[1][QUEUES-1:0]) & park_ready;
-  assign pop                 = ((grant[0][QUEUES-1:0] | grant[1][QUEUES-1:0]) & ~park_ready) |
-      park_take;
-  assign clear_pop           = grant[0][CLEAR_REQ] || grant[1][CLEAR_REQ];
+  assign park_grant = (grant[0][QUEUES-1:0] | grant[1][QUEUES-1:0]) & park_ready;
+  assign pop = ((grant[0][QUEUES-1:0] | grant[1][QUEUES-1:0]) & ~park_ready) | park_take;
+  assign clear_pop = grant[0][CLEAR_REQ] || grant[1][CLEAR_REQ];
   assign grant_background[0] = clear_pop;
   assign grant_background[1] = grant[0][SCRUB_REQ] || grant[1][SCRUB_REQ];
 

@@ -32,11 +32,11 @@ module epm_qos_hint
   // ---- Input stage ----
   // Every input is registered here, so the hint of cycle n follows the state
   // of cycle n - 2 for all of them alike.
-  logic [           8:0]             tracker_free_r;
-  logic [    NHOSTS-1:0][COUNT_W:0] pooled_r;
-  logic [    NHOSTS-1:0][      6:0] credits_r;
-  logic [    NHOSTS-1:0]            bw_out_r;
-  logic [    NHOSTS-1:0]            cap_mode_r;
+  logic [       8:0]            tracker_free_r;
+  logic [NHOSTS-1:0][COUNT_W:0] pooled_r;
+  logic [NHOSTS-1:0][      6:0] credits_r;
+  logic [NHOSTS-1:0]            bw_out_r;
+  logic [NHOSTS-1:0]            cap_mode_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -162,10 +162,10 @@ module tb_epm_qos #(
   epm_region_evt_t                 demand_seen;
 
   // Measurements
-  int reads_past_park;
-  int grants_by_sc[SC];
-  int park_cls;
-  int sc_mark[SC];
+  int                              reads_past_park;
+  int                              grants_by_sc      [       SC];
+  int                              park_cls;
+  int                              sc_mark           [       SC];
   int grants_total, grants_lat, grants_bw, bypass_grants, clear_grants, scrub_grants;
   int grants_of_host[MAX_HOSTS];
   int first_grant_delay[$];
@@ -1009,8 +1009,10 @@ module tb_epm_qos #(
     wait_cycles(30);
     if (!demand.valid || demand.extent != 9'(100)) fail("held write raised no demand");
     if (queue_of[0][park_cls].size() != 2)
-      fail($sformatf("parked write or the read of its line admitted, or the other read held back (%0d queued)",
-                     queue_of[0][park_cls].size()));
+      fail($sformatf(
+           "parked write or the read of its line admitted, or the other read held back (%0d queued)",
+           queue_of[0][park_cls].size()
+           ));
     clear_active[0] = 1'b0;
     slot_left_cycle = int'(cycle);
     wait_cycles(10);
@@ -1064,15 +1066,16 @@ module tb_epm_qos #(
     mark = clear_grants;
     wait_cycles(2000);
     if (clear_grants != mark)
-      fail($sformatf("clear got %0d grants at rate 0 with reads on every subchannel",
-                     clear_grants - mark));
+      fail($sformatf(
+           "clear got %0d grants at rate 0 with reads on every subchannel", clear_grants - mark));
     qos_global.clear_min_rate = 16'd100;
     wait_cycles(100);
     mark = clear_grants;
     wait_cycles(4096);
     if (clear_grants - mark < 400 * 9 / 10 || clear_grants - mark > 400 * 11 / 10 + 2) begin
-      fail($sformatf("clear got %0d grants in 4096 cycles at 100 per 1,024 under reads",
-                     clear_grants - mark));
+      fail($sformatf(
+           "clear got %0d grants in 4096 cycles at 100 per 1,024 under reads", clear_grants - mark
+           ));
     end
     $display("tb_epm_qos: clear %0d grants in 4096 cycles at 100 per 1,024 under reads",
              clear_grants - mark);
@@ -1129,8 +1132,12 @@ module tb_epm_qos #(
              grants_by_sc[2] - sc_mark[2], grants_by_sc[3] - sc_mark[3]);
     foreach (grants_by_sc[sc]) begin
       if ((grants_by_sc[sc] - sc_mark[sc]) * 5 < grants_total - mark)
-        fail($sformatf("subchannel %0d got %0d of %0d grants", sc, grants_by_sc[sc] - sc_mark[sc],
-                       grants_total - mark));
+        fail($sformatf(
+             "subchannel %0d got %0d of %0d grants",
+             sc,
+             grants_by_sc[sc] - sc_mark[sc],
+             grants_total - mark
+             ));
     end
     drain(5000);
     default_settings();
