@@ -12,14 +12,17 @@ JOBS       ?= $(shell nproc)
 TEST_LIMIT ?= 900
 
 # Every test build carries line, branch and user coverage. The same runs,
-# with assertions on, serve both the test and the coverage targets.
+# with assertions on, serve both the test and the coverage targets. The
+# coverage counters split blocks that Verilator would otherwise order as one,
+# which raises UNOPTFLAT on loops that lint (run without coverage) passes.
+COVER_FLAGS := --coverage-line --coverage-user -Wno-UNOPTFLAT
 VFLAGS     := --binary --timing --assert -Wall --x-initial unique -j $(JOBS) \
-              --coverage-line --coverage-user -CFLAGS -O1 -Idv/tb rtl/lint/waivers.vlt
+              $(COVER_FLAGS) -CFLAGS -O1 -Idv/tb rtl/lint/waivers.vlt
 BUILDS     := direct switched
 direct_TOP   := epm_direct_top
 switched_TOP := epm_switched_top
 
-.PHONY: all lint test elab coverage formal model mutants clean unit top
+.PHONY: all lint test elab coverage formal model mutants mutants-draw clean unit top
 all: lint test elab
 
 # ---- Lint ----
@@ -56,7 +59,8 @@ include $(wildcard dv/unit/*/unit.mk dv/ddr5/unit.mk syn/unit.mk)
 
 # Test-plan cover points and formal properties in both top-level builds
 DV_BIND := dv/cover/epm_cover_host.sv dv/cover/epm_cover_core.sv dv/cover/epm_cover_bind.sv \
-           formal/cdc_fifo/epm_cdc_fifo_props.sv formal/cdc_fifo/epm_cdc_fifo_bind.sv
+           formal/cdc_fifo/epm_cdc_fifo_props.sv formal/cdc_fifo/epm_cdc_fifo_bind.sv \
+           formal/extent_mgr/epm_extent_mgr_props.sv formal/extent_mgr/epm_extent_mgr_bind.sv
 direct_SRCS   += $(DV_BIND)
 switched_SRCS += $(DV_BIND)
 
@@ -129,6 +133,25 @@ MUTANT_UNITS ?= common regs decode qos tracker datapath sched host_port
 
 mutants:
 	@MUTANT_JOBS=$(JOBS) python3 dv/mutants/run.py $(MUTANT_UNITS)
+
+# Adds rows until the table holds MUTANT_ROWS live ones. The table is then
+# committed before the next run.
+MUTANT_ROWS  ?= 30
+MUTANT_DRAW  := --unit sched sched 'rtl/sched/*.sv' --unit sched sched 'rtl/refresh/*.sv' \
+                --unit tracker tracker 'rtl/tracker/*.sv' --unit qos qos 'rtl/qos/*.sv' \
+                --unit decode decode_extent 'rtl/decode/epm_[ce]*.sv' \
+                --unit decode decode 'rtl/decode/epm_addr_decode.sv' \
+                --unit datapath datapath 'rtl/datapath/*.sv' --unit datapath scrub 'rtl/scrub/*.sv' \
+                --unit host_port host_port_direct 'rtl/host_port/*.sv' \
+                --unit regs regs_direct 'rtl/regs/*.sv' \
+                --unit common common_cdc_fifo 'rtl/common/epm_cdc_fifo.sv'
+
+mutants-draw:
+	@live=$$(python3 dv/mutants/run.py --live); \
+	if [ $$live -lt $(MUTANT_ROWS) ]; then \
+	  python3 dv/mutants/draw.py --count $$(( $(MUTANT_ROWS) - live )) \
+	    --seed table-top-up-$$live $(MUTANT_DRAW); \
+	else echo "mutants: $$live live rows, none drawn"; fi
 
 # ---- Protocol models ----
 -include model/model.mk

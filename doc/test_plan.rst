@@ -14,65 +14,65 @@ not hit.
 
 The host lane points are listed in the following table.
 
-=========================  ==========================================================
-Point                      Hit when
-=========================  ==========================================================
-c_op_read                  a read request is presented
-c_op_write                 a write request is presented
-c_op_other                 a request carries an opcode other than read or write
-c_class_bw                 a bandwidth-class request is presented
-c_class_lat                a latency-class request is presented
-c_sts_ok                   a response returns status OK
-c_sts_malformed            a response returns status MALFORMED
-c_sts_access               a response returns status ACCESS
-c_sts_abort                a response returns status ABORT
-c_rsp_poison               a response carries poisoned data
-c_host_reset_inflight      a host reset is asserted with requests of the lane in flight
-c_host_first_access        a request is presented in the first cycle after a host reset
-=========================  ==========================================================
+========================  ================================================================
+Point                     Hit when
+========================  ================================================================
+c_op_read                 a read request is presented
+c_op_write                a write request is presented
+c_op_other                a request carries an opcode other than read or write
+c_class_bw                a bandwidth-class request is presented
+c_class_lat               a latency-class request is presented
+c_sts_ok                  a response returns status OK
+c_sts_malformed           a response returns status MALFORMED
+c_sts_access              a response returns status ACCESS
+c_sts_abort               a response returns status ABORT
+c_rsp_poison              a response carries poisoned data
+c_host_reset_inflight     a host reset is asserted with requests of the lane in flight
+c_host_first_access       a request is presented in the first cycle after a host reset
+========================  ================================================================
 
 The extent points are listed in the following table.
 
-=========================  ==========================================================
-Point                      Hit when
-=========================  ==========================================================
-c_ext_free                 an extent is free
-c_ext_active               an extent is active
-c_ext_draining             an extent drains
-c_ext_clearing             an extent is being cleared
-c_cmd_add                  an add command is issued
-c_cmd_release              a release command is issued
-c_cmd_reassign             a reassign command is issued
-c_res_ok                   a command ends with result OK
-c_res_invalid              a command ends with result INVALID
-c_res_busy                 a command ends with result BUSY
-c_release_inflight         a release waits on requests of the old epoch in flight
-c_reset_extent_update      a core reset is asserted while an extent command runs
-=========================  ==========================================================
+========================  ================================================================
+Point                     Hit when
+========================  ================================================================
+c_ext_free                an extent is free
+c_ext_active              an extent is active
+c_ext_draining            an extent drains
+c_ext_clearing            an extent is being cleared
+c_cmd_add                 an add command is issued
+c_cmd_release             a release command is issued
+c_cmd_reassign            a reassign command is issued
+c_res_ok                  a command ends with result OK
+c_res_invalid             a command ends with result INVALID
+c_res_busy                a command ends with result BUSY
+c_release_inflight        a release waits on requests of the old epoch in flight
+c_reset_extent_update     a core reset is asserted while an extent command runs
+========================  ================================================================
 
 The refresh, data path and hazard points are listed in the following table.
 
-=========================  ==========================================================
-Point                      Hit when
-=========================  ==========================================================
-c_ref_all_bank             an all-bank refresh issues
-c_ref_same_bank            a same-bank refresh issues
-c_ref_urgent               a refresh request is urgent
-c_ref_owed_max             a rank owes the programmed maximum of postponed refreshes
-c_ref_hot                  a refresh issues while the temperature flag is set
-c_ref_lat_wait             a same-bank refresh is due while a latency-class read waits
-c_ecc_clean                a line leaves the data path with a zero syndrome
-c_ecc_corrected            a line leaves the data path corrected
-c_ecc_uncorrectable        a line leaves the data path poisoned
-c_scrub_host_ue            the scrubber and a host meet uncorrectable data in one cycle
-c_haz_raw_forward          a read is served from a buffered write not yet issued
-c_haz_raw_issued           a read follows a write to its line whose WR has issued
-c_haz_war                  a write arrives behind a pending read of its line
-c_haz_waw                  a write arrives behind a write to its line
-c_forward_at_drain         a read is served from a buffered write while writes drain
-c_read_uncleared           a read of a line not yet cleared returns zeros
-c_core_reset_inflight      a core reset is asserted with traffic in the tracker
-=========================  ==========================================================
+========================  ================================================================
+Point                     Hit when
+========================  ================================================================
+c_ref_all_bank            an all-bank refresh issues
+c_ref_same_bank           a same-bank refresh issues
+c_ref_urgent              a refresh request is urgent
+c_ref_owed_max            a rank owes the programmed maximum of postponed refreshes
+c_ref_hot                 a refresh issues while the temperature flag is set
+c_ref_lat_wait            a same-bank refresh is due while a latency-class read waits
+c_ecc_clean               a line leaves the data path with a zero syndrome
+c_ecc_corrected           a line leaves the data path corrected
+c_ecc_uncorrectable       a line leaves the data path poisoned
+c_scrub_host_ue           the scrubber and a host meet uncorrectable data in one cycle
+c_haz_raw_forward         a read is served from a buffered write not yet issued
+c_haz_raw_issued          a read follows a write to its line whose WR has issued
+c_haz_war                 a write arrives behind a pending read of its line
+c_haz_waw                 a write arrives behind a write to its line
+c_forward_at_drain        a read is served from a buffered write while writes drain
+c_read_uncleared          a read of a line not yet cleared returns zeros
+c_core_reset_inflight     a core reset is asserted with traffic in the tracker
+========================  ================================================================
 
 Note that ``c_ref_lat_wait`` is hit by a same-bank refresh request while any
 latency-class read of the subchannel waits, which is wider than a wait on the
@@ -86,19 +86,42 @@ under ``formal``, and the same property file is bound into the simulation
 builds named in the table, so that Verilator checks it as a concurrent
 assertion. The sizes come from module parameters where the unit has one.
 
-The proved properties are listed in the following table.
+The properties are listed in the following table. The proof column gives
+the harness and whether the proof is unbounded or bounded at a stated depth.
 
-===================  ===============================================  ====================  =====================
-Property             Statement                                        Proof                 Simulation
-===================  ===============================================  ====================  =====================
-p_no_overwrite       a push never lands on a word not yet popped      cdc_fifo, unbounded   common_cdc_fifo, tops
-p_pop_held           a pop always takes a pushed, undiscarded word    cdc_fifo, unbounded   common_cdc_fifo, tops
-p_pop_data           a popped word carries the data pushed            cdc_fifo, unbounded   common_cdc_fifo, tops
-p_pop_oldest         a pop takes the oldest word held                 cdc_fifo, unbounded   common_cdc_fifo, tops
-p_shows_word         a held word shows within six read cycles         cdc_fifo, unbounded   common_cdc_fifo, tops
-===================  ===============================================  ====================  =====================
+============================  ================================================  ======================  ======================
+Property                      Statement                                         Proof                   Simulation
+============================  ================================================  ======================  ======================
+p_pop_fresh                   a pop takes a word pushed after the last pop of   cdc_fifo, unbounded     common_cdc_fifo, tops
+                              its slot, so no word is popped twice
+p_pop_data                    a popped word is the one last written to its      cdc_fifo, unbounded     common_cdc_fifo, tops
+                              slot
+p_flip_onto_idle              the epoch flips only onto an idle epoch           extent_mgr, 14 cycles   tops
+p_one_done                    a command ends exactly once                       extent_mgr, 14 cycles   tops
+p_done_open                   a command end belongs to an open command          extent_mgr, 14 cycles   tops
+p_owner_kept                  an owned extent keeps its owner until it has      extent_mgr, 14 cycles   tops
+                              drained
+p_owned_from_free_or_drain    an extent becomes owned only from free or         extent_mgr, 14 cycles   tops
+                              draining
+p_drain_waits                 a draining extent leaves only after the old       extent_mgr, 14 cycles   tops
+                              epoch settled three cycles and went idle
+p_drain_not_active            a drained extent never becomes active directly    extent_mgr, 14 cycles   tops
+p_free_to_clearing            a free extent never becomes active directly       extent_mgr, 14 cycles   tops
+============================  ================================================  ======================  ======================
 
 The clock-crossing FIFO is proved at a width of 2 bits and a depth of 4
-words, with both clocks free and each side reset at its first edges. A flush
-on either side discards the words held, as the flush handshake of the
-architecture describes.
+words, with both clocks free, each side reset at its first edges, and each
+side's inputs taken at the falling edge of its clock. A flush may discard
+words without a pop, so the properties allow a push onto a word not yet
+popped. Order across slots and a bound on the time a pushed word takes to
+show are not yet proved.
+
+The extent manager has no parameter for the table size, so the harness keeps
+all 512 entries and lets commands name only extents 0 to 3, and the
+properties are checked on those four. The clear engine runs at 2 regions
+(``CLEAR_REGIONS``), demand clears are left out, and the epoch idle flags are
+free inputs, except that the epoch not in use stays idle once drained, as
+the tracker stamps new requests with the current epoch. The properties on the
+decoder (no access outside an owned extent), the tracker partition (one
+response per admitted request, a read sees the last admitted write) and the
+scheduler and refresh bounds are not yet written.

@@ -87,14 +87,15 @@ def main():
     args = parser.parse_args()
 
     existing = TABLE.read_text().splitlines()[1:] if TABLE.exists() else []
-    taken = {(row.split("\t")[2], row.split("\t")[3]) for row in existing}
-    next_id = len(existing) + 1
+    taken = {(row.split("\t")[2], row.split("\t")[5]) for row in existing}
+    # Numbering goes on after the highest id, because removed rows keep theirs
+    next_id = max((int(row.split("\t")[0][1:]) for row in existing), default=0) + 1
 
     pool = {"control": [], "data": []}
     for unit, test, pattern in args.unit:
         files = sorted(str(p) for p in Path(".").glob(pattern))
         for path, number, kind, old, new in candidates(files):
-            if (path, str(number)) not in taken:
+            if (path, old.strip()) not in taken:
                 key = f"{unit}\t{test}\t{path}\t{number}"
                 pool[kind].append((key, old, new))
 

@@ -119,7 +119,23 @@ def run(row, root, modules):
     return "SURVIVED", verdict
 
 
+def count_live():
+    """Rows whose old text still stands in their file."""
+    live = 0
+    for line in TABLE.read_text().splitlines()[1:]:
+        if not line:
+            continue
+        _ident, _unit, path, number, _kind, old = line.split("\t")[:6]
+        source = Path(path)
+        if source.exists() and locate(source.read_text().splitlines(), number, old) is not None:
+            live += 1
+    return live
+
+
 def main():
+    if sys.argv[1:] == ["--live"]:
+        print(count_live())
+        return 0
     units = set(sys.argv[1:])
     root = Path("build/mutants")
     table = [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line]

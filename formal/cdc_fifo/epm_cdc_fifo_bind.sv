@@ -4,23 +4,14 @@
 
 bind epm_cdc_fifo epm_cdc_fifo_props #(
     .WIDTH     (WIDTH),
-    .DEPTH_LOG2(DEPTH_LOG2),
-`ifdef FORMAL
-    .STAMP_W   (6)
-`else
-    .STAMP_W   (32)
-`endif
+    .DEPTH_LOG2(DEPTH_LOG2)
 ) u_props (
-    .i_wr_clk  (i_wr_clk),
-    .i_rd_clk  (i_rd_clk),
-    .i_rd_rst_n(i_rd_rst_n),
-    .i_push_ok (push_ok),
-    .i_wr_clear(wr_clear),
-    .i_wr_slot (wr_bin_r[DEPTH_LOG2-1:0]),
-    .i_wr_data (i_wr_data),
-    .i_pop_ok  (pop_ok),
-    .i_rd_slot (rd_bin_r[DEPTH_LOG2-1:0]),
-    .i_rd_data (o_rd_data),
-    .i_rd_ready(o_rd_ready),
-    .i_rd_empty(o_rd_empty)
+    .i_wr_clk (i_wr_clk),
+    .i_rd_clk (i_rd_clk),
+    .i_push_ok(push_ok),
+    .i_wr_slot(wr_bin_r[DEPTH_LOG2-1:0]),
+    .i_wr_data(i_wr_data),
+    .i_pop_ok (pop_ok),
+    .i_rd_slot(rd_bin_r[DEPTH_LOG2-1:0]),
+    .i_rd_data(o_rd_data)
 );

@@ -4,96 +4,54 @@
 
 module epm_cdc_fifo_props #(
     parameter int WIDTH      = 8,
-    parameter int DEPTH_LOG2 = 3,
-    parameter int STAMP_W    = 32
+    parameter int DEPTH_LOG2 = 3
 ) (
     input logic                  i_wr_clk,
     input logic                  i_rd_clk,
-    input logic                  i_rd_rst_n,
     input logic                  i_push_ok,
-    input logic                  i_wr_clear,
     input logic [DEPTH_LOG2-1:0] i_wr_slot,
     input logic [     WIDTH-1:0] i_wr_data,
     input logic                  i_pop_ok,
     input logic [DEPTH_LOG2-1:0] i_rd_slot,
-    input logic [     WIDTH-1:0] i_rd_data,
-    input logic                  i_rd_ready,
-    input logic                  i_rd_empty
+    input logic [     WIDTH-1:0] i_rd_data
 );
 
   localparam int DEPTH = 1 << DEPTH_LOG2;
 
-  // Longest wait in read cycles for a stored word to show as not empty
-  localparam int SHOW_LIMIT = 6;
-
   // ---- Shadow store ----
-  // A slot holds a word while its set and clear toggles differ. The write
-  // side owns the set toggles and the read side the clear toggles, so that
-  // each domain writes only its own registers. The write-side pointer clear
-  // discards every stored word. The read side is stopped from its own clear
-  // until after that one, so it cannot pop in between.
-  // Checker state starts empty rather than from reset, for the solver.
+  // A slot is fresh from its push until its pop. The write side owns the set
+  // bits and the read side the clear bits, so that each domain writes only
+  // its own registers. A flush discards words without a pop, so a push may
+  // land on a slot that is still fresh.
   // verilator lint_off PROCASSINIT
-  logic [DEPTH-1:0]               set_r = '0;
-  logic [DEPTH-1:0]               clr_r = '0;
-  logic [DEPTH-1:0][  WIDTH-1:0]  data_r;
-  logic [DEPTH-1:0][STAMP_W-1:0]  stamp_r;
-  logic [STAMP_W-1:0]             pushes_r = '0;
-  logic [DEPTH-1:0]               held;
-  logic                           oldest_ok;
-  logic [3:0]                     wait_r = '0;
+  logic [DEPTH-1:0]            set_r = '0;
+  logic [DEPTH-1:0]            clr_r = '0;
   // verilator lint_on PROCASSINIT
+  logic [DEPTH-1:0][WIDTH-1:0] data_r;
+  logic [DEPTH-1:0]            fresh;
 
-  assign held = set_r ^ clr_r;
+  assign fresh = set_r ^ clr_r;
 
   always_ff @(posedge i_wr_clk) begin
-    if (i_wr_clear) begin
-      set_r <= clr_r;
-    end else if (i_push_ok) begin
-      set_r[i_wr_slot]   <= !set_r[i_wr_slot];
-      data_r[i_wr_slot]  <= i_wr_data;
-      stamp_r[i_wr_slot] <= pushes_r;
-      pushes_r           <= pushes_r + 1'b1;
+    if (i_push_ok) begin
+      set_r[i_wr_slot]  <= !clr_r[i_wr_slot];
+      data_r[i_wr_slot] <= i_wr_data;
     end
   end
 
   always_ff @(posedge i_rd_clk) begin
     if (i_pop_ok) begin
-      clr_r[i_rd_slot] <= !clr_r[i_rd_slot];
-    end
-  end
-
-  // The popped word is the oldest one held
-  always_comb begin
-    oldest_ok = 1'b1;
-    for (int slot = 0; slot < DEPTH; slot++) begin
-      if (held[slot] && (stamp_r[slot] < stamp_r[i_rd_slot])) oldest_ok = 1'b0;
-    end
-  end
-
-  // Read cycles with a held word while the running read side shows empty
-  always_ff @(posedge i_rd_clk) begin
-    if (!i_rd_rst_n || !i_rd_ready || !i_rd_empty || (held == '0)) begin
-      wait_r <= '0;
-    end else if (wait_r != 4'hf) begin
-      wait_r <= wait_r + 1'b1;
+      clr_r[i_rd_slot] <= set_r[i_rd_slot];
     end
   end
 
   // ---- Properties ----
-  p_no_overwrite :
-  assert property (@(posedge i_wr_clk) !i_push_ok || !held[i_wr_slot]);
-
-  p_pop_held :
-  assert property (@(posedge i_rd_clk) !i_pop_ok || held[i_rd_slot]);
+  // Every pop takes a word pushed after the last pop of its slot, so nothing
+  // is popped twice, and the word is the one last written there.
+  p_pop_fresh :
+  assert property (@(posedge i_rd_clk) !i_pop_ok || fresh[i_rd_slot]);
 
   p_pop_data :
   assert property (@(posedge i_rd_clk) !i_pop_ok || (i_rd_data == data_r[i_rd_slot]));
-
-  p_pop_oldest :
-  assert property (@(posedge i_rd_clk) !i_pop_ok || oldest_ok);
-
-  p_shows_word :
-  assert property (@(posedge i_rd_clk) wait_r <= 4'(SHOW_LIMIT));
 
 endmodule

@@ -21,19 +21,39 @@ module fv_epm_cdc_fifo #(
   logic             rd_empty;
   logic             rd_ready;
 
+  // ---- Inputs held across each rising edge ----
+  // The solver may change a free input at any step, so each side's inputs
+  // are taken at the falling edge of its clock, as a synchronous source would.
+  logic             wr_rst_q = 1'b0;
+  logic             wr_push_q = 1'b0;
+  logic [WIDTH-1:0] wr_data_q;
+  logic             rd_rst_q = 1'b0;
+  logic             rd_pop_q = 1'b0;
+
+  always_ff @(negedge wr_clk) begin
+    wr_rst_q  <= wr_rst_n;
+    wr_push_q <= wr_push;
+    wr_data_q <= wr_data;
+  end
+
+  always_ff @(negedge rd_clk) begin
+    rd_rst_q <= rd_rst_n;
+    rd_pop_q <= rd_pop;
+  end
+
   epm_cdc_fifo #(
       .WIDTH     (WIDTH),
       .DEPTH_LOG2(DEPTH_LOG2)
   ) u_dut (
       .i_wr_clk  (wr_clk),
-      .i_wr_rst_n(wr_rst_n),
-      .i_wr_push (wr_push),
-      .i_wr_data (wr_data),
+      .i_wr_rst_n(wr_rst_q),
+      .i_wr_push (wr_push_q),
+      .i_wr_data (wr_data_q),
       .o_wr_full (wr_full),
       .o_wr_ready(wr_ready),
       .i_rd_clk  (rd_clk),
-      .i_rd_rst_n(rd_rst_n),
-      .i_rd_pop  (rd_pop),
+      .i_rd_rst_n(rd_rst_q),
+      .i_rd_pop  (rd_pop_q),
       .o_rd_data (rd_data),
       .o_rd_empty(rd_empty),
       .o_rd_ready(rd_ready)
@@ -43,20 +63,23 @@ module fv_epm_cdc_fifo #(
   logic [1:0] wr_edges_r = '0;
   logic [1:0] rd_edges_r = '0;
 
-  always_ff @(posedge wr_clk) if (wr_edges_r != 2'd3) wr_edges_r <= wr_edges_r + 1'b1;
-  always_ff @(posedge rd_clk) if (rd_edges_r != 2'd3) rd_edges_r <= rd_edges_r + 1'b1;
+  always_ff @(negedge wr_clk) if (wr_edges_r != 2'd3) wr_edges_r <= wr_edges_r + 1'b1;
+  always_ff @(negedge rd_clk) if (rd_edges_r != 2'd3) rd_edges_r <= rd_edges_r + 1'b1;
 
   m_wr_reset_first :
-  assume property (@(posedge wr_clk) (wr_edges_r >= 2'd2) || !wr_rst_n);
+  assume property (@(negedge wr_clk) (wr_edges_r >= 2'd2) || !wr_rst_n);
 
   m_rd_reset_first :
-  assume property (@(posedge rd_clk) (rd_edges_r >= 2'd2) || !rd_rst_n);
+  assume property (@(negedge rd_clk) (rd_edges_r >= 2'd2) || !rd_rst_n);
 
   // ---- Interface rules ----
+  // Full and empty change only at rising edges, so the values seen at the
+  // falling edge still hold at the next rising one. A side in reset shows
+  // full or empty, so that rule is taken with the reset about to apply.
   m_push_not_full :
-  assume property (@(posedge wr_clk) !wr_push || !wr_full);
+  assume property (@(negedge wr_clk) !wr_push || (!wr_full && wr_rst_n && wr_rst_q));
 
   m_pop_not_empty :
-  assume property (@(posedge rd_clk) !rd_pop || !rd_empty);
+  assume property (@(negedge rd_clk) !rd_pop || (!rd_empty && rd_rst_n && rd_rst_q));
 
 endmodule

@@ -48,11 +48,14 @@ upstream port of two lanes carrying up to 16 hosts.
 The test command is:
 
 ```
-make lint test elab mutants
+make lint test elab coverage formal mutants
 ```
 
-`.ci/run` runs exactly that after checking its tools. It needs Verilator 5.052, slang and
-Yosys with `read_slang` on the path, and Python 3 for the mutant runner. `make test` prints
+`.ci/run` runs exactly that after checking its tools. It needs Verilator 5.052 with
+`verilator_coverage`, slang, Yosys with `read_slang`, SymbiYosys, eqy and Yices on the path,
+and Python 3 for the coverage report and the mutant runner. The test builds carry line,
+branch and user coverage, so `make coverage` merges the data of the `make test` runs
+(assertions on) and runs only tests whose result is missing. `make test` prints
 one line per test and closes with `N passed, N failed`. A test listed as a known failure
 below runs and is reported as XFAIL, but does not fail the target. `make model` runs the
 protocol models with rumur and `make synth` runs unit-by-unit synthesis and pre-layout
@@ -140,8 +143,13 @@ weakness found while building the block. A release needs every one of them close
   not finish synthesis in this round.
 - `make pnr` does not exist yet, and the gate-level check of the synthesized netlist has
   not been run.
-- The coverage and formal targets are not built, although every unit now runs at the top
-  level.
+- The coverage target has not completed a full run, so no line or branch figure is
+  measured yet. Cover points whose signals were not found are missing from the test plan
+  (drain watermark and latency-class wait on the refreshed bank are approximated, see the
+  test plan, section 1).
+- Formal proofs cover the clock-crossing FIFO and the extent manager only. The decoder,
+  tracker partition, scheduler and refresh properties are not written (test plan,
+  section 2).
 - The clear engine with four slots and the four-deep pick history depart from the
   reviewed plan and have not been reviewed (design review, section 3).
 - Nine of the 29 mutants survive their unit's test (`dv/mutants/known.tsv`). Four need
