@@ -92,21 +92,21 @@ the harness and whether the proof is unbounded or bounded at a stated depth.
 ============================  ================================================  ======================  ======================
 Property                      Statement                                         Proof                   Simulation
 ============================  ================================================  ======================  ======================
-p_pop_fresh                   a pop takes a word pushed after the last pop of   cdc_fifo, unbounded     common_cdc_fifo, tops
+p_pop_fresh                   a pop takes a word pushed after the last pop of   cdc_fifo, fails (open)  common_cdc_fifo, tops
                               its slot, so no word is popped twice
-p_pop_data                    a popped word is the one last written to its      cdc_fifo, unbounded     common_cdc_fifo, tops
+p_pop_data                    a popped word is the one last written to its      cdc_fifo, fails (open)  common_cdc_fifo, tops
                               slot
-p_flip_onto_idle              the epoch flips only onto an idle epoch           extent_mgr, 14 cycles   tops
-p_one_done                    a command ends exactly once                       extent_mgr, 14 cycles   tops
-p_done_open                   a command end belongs to an open command          extent_mgr, 14 cycles   tops
-p_owner_kept                  an owned extent keeps its owner until it has      extent_mgr, 14 cycles   tops
+p_flip_onto_idle              the epoch flips only onto an idle epoch           extent_mgr, 13 cycles   tops
+p_one_done                    a command ends exactly once                       extent_mgr, 13 cycles   tops
+p_done_open                   a command end belongs to an open command          extent_mgr, 13 cycles   tops
+p_owner_kept                  an owned extent keeps its owner until it has      extent_mgr, 13 cycles   tops
                               drained
-p_owned_from_free_or_drain    an extent becomes owned only from free or         extent_mgr, 14 cycles   tops
+p_owned_from_free_or_drain    an extent becomes owned only from free or         extent_mgr, 13 cycles   tops
                               draining
-p_drain_waits                 a draining extent leaves only after the old       extent_mgr, 14 cycles   tops
+p_drain_waits                 a draining extent leaves only after the old       extent_mgr, 13 cycles   tops
                               epoch settled three cycles and went idle
-p_drain_not_active            a drained extent never becomes active directly    extent_mgr, 14 cycles   tops
-p_free_to_clearing            a free extent never becomes active directly       extent_mgr, 14 cycles   tops
+p_drain_not_active            a drained extent never becomes active directly    extent_mgr, 13 cycles   tops
+p_free_to_clearing            a free extent never becomes active directly       extent_mgr, 13 cycles   tops
 ============================  ================================================  ======================  ======================
 
 The clock-crossing FIFO is proved at a width of 2 bits and a depth of 4
@@ -115,6 +115,14 @@ side's inputs taken at the falling edge of its clock. A flush may discard
 words without a pop, so the properties allow a push onto a word not yet
 popped. Order across slots and a bound on the time a pushed word takes to
 show are not yet proved.
+
+Both FIFO properties fail in ``make formal``. In the counterexample both
+sides leave a flush, the write side starts first and pushes one word, then
+clears its pointer once more, and the read side starts with the pushed
+pointer still in its synchronizer. It pops the word and then slots that were
+never written. The harness leaves the clock ratio free, and whether the
+500 and 600 MHz clocks can reach this order is not yet settled. The unit
+test, which checks the same properties in simulation, passes.
 
 The extent manager has no parameter for the table size, so the harness keeps
 all 512 entries and lets commands name only extents 0 to 3, and the

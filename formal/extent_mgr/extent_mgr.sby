@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 14
+depth 13
 timeout 1800
 
 [engines]

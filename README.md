@@ -98,7 +98,9 @@ Other results of the last full run are below.
 | Check | Result |
 |---|---|
 | `make test` | 42 passed and 3 failed, the 3 being the known failures `direct_bandwidth`, `switched_access` and `switched_malformed` (run before they were marked as known failures) |
-| `make mutants` | 29 mutants in the table (one row dropped because it does not build), 20 killed, 9 survivors listed in `dv/mutants/known.tsv` |
+| `make mutants` | 30 live rows after three rows were drawn for M06 and M20, whose lines the scrub and tracker rewrites removed. Not rerun in full since. M22 and M25 go to eqy (`dv/mutants/equivalent.tsv`); the M21 proof returned unknown and the M22 partition step crashed, so M07, M13, M19, M21, M22 and M25 stay listed survivors in `dv/mutants/known.tsv` |
+| `make formal` | `extent_mgr`: no failure in 13 cycles (bounded). `cdc_fifo`: fails (test plan, section 2) |
+| `make coverage` | not completed, no figure measured |
 | `make model` | Both protocol models pass in four configurations, each under five minutes |
 | `make elab` | No latch, loop, undriven or multiply driven net in either build |
 | `make lint` | Verilator `-Wall` and slang clean on both builds, waivers in `rtl/lint/waivers.vlt` |
@@ -152,9 +154,12 @@ weakness found while building the block. A release needs every one of them close
   section 2).
 - The clear engine with four slots and the four-deep pick history depart from the
   reviewed plan and have not been reviewed (design review, section 3).
-- Nine of the 29 mutants survive their unit's test (`dv/mutants/known.tsv`). Four need
-  fairness checks in the QoS and host-port tests, one a scheduler aging test, one an
-  analysis of the scheduler's column issue gate, and four loop-bound mutants still need an
-  equivalence proof.
+- Six mutants survive their unit's test (`dv/mutants/known.tsv`): M07, M13, M19 and the
+  loop-bound mutants M21, M22 and M25, none proved equivalent yet (eqy returned unknown for
+  M21 and crashed in partitioning for M22). The three rows drawn last (M31, M32, M33)
+  have not been run.
+- The clock-crossing FIFO proof fails (`make formal`, test plan, section 2). The
+  counterexample has the read side pop never-written slots after a second write-side
+  pointer clear, with the clock ratio left free. Reachability at 500 and 600 MHz is open.
 - Top-level tests for DR-02, DR-04, DR-11, R2-1 and R2-5 and the counterexample tests of
   the protocol models are not written yet.
