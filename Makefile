@@ -11,13 +11,18 @@ YOSYS      ?= yosys
 JOBS       ?= $(shell nproc)
 TEST_LIMIT ?= 900
 
-# Every test build carries line, branch and user coverage. The same runs,
-# with assertions on, serve both the test and the coverage targets. The
-# coverage counters split blocks that Verilator would otherwise order as one,
-# which raises UNOPTFLAT on loops that lint (run without coverage) passes.
-COVER_FLAGS := --coverage-line --coverage-user -Wno-UNOPTFLAT
 VFLAGS     := --binary --timing --assert -Wall --x-initial unique -j $(JOBS) \
-              $(COVER_FLAGS) -CFLAGS -O1 -Idv/tb rtl/lint/waivers.vlt
+              -CFLAGS -O1 -Idv/tb rtl/lint/waivers.vlt
+
+# Coverage runs use builds of their own under $(BUILD)/coverage, with
+# assertions on. Sharing the test builds is not safe: the coverage counters
+# split blocks that Verilator would otherwise order as one, which raises
+# UNOPTFLAT and changes the settling of such loops (the datapath test fails
+# a one-hot assertion of epm_pick_first when built with coverage).
+COVER_FLAGS := --coverage-line --coverage-user -Wno-UNOPTFLAT
+ifeq ($(COVERAGE),1)
+VFLAGS     += $(COVER_FLAGS)
+endif
 BUILDS     := direct switched
 direct_TOP   := epm_direct_top
 switched_TOP := epm_switched_top
@@ -72,7 +77,7 @@ $(RESULTS)/$(1).result: $$($(1)_SRCS) rtl/lint/waivers.vlt
 	@mkdir -p $(RESULTS) $(BUILD)/unit
 	@RESULTS=$(RESULTS) dv/run_test.sh $(1) "$$($(1)_XFAIL)" $(TEST_LIMIT) \
 	  "$(VERILATOR) $(VFLAGS) $$($(1)_FLAGS) --top-module $$($(1)_TOP) -Mdir $(BUILD)/unit/$(1) $$($(1)_SRCS)" \
-	  "$(BUILD)/unit/$(1)/V$$($(1)_TOP) $$($(1)_ARGS) +verilator+coverage+file+$(RESULTS)/$(1).dat"
+	  "$(BUILD)/unit/$(1)/V$$($(1)_TOP) $$($(1)_ARGS) $(if $(COVERAGE),+verilator+coverage+file+$(RESULTS)/$(1).dat)"
 endef
 $(foreach t,$(UNIT_TESTS),$(eval $(call unit_rule,$(t))))
 
@@ -91,7 +96,7 @@ $(RESULTS)/$(1).result: $(BUILD)/top/$$($(1)_BUILD)/V$$($$($(1)_BUILD)_TB)
 	@mkdir -p $(RESULTS)
 	@RESULTS=$(RESULTS) dv/run_test.sh $(1) "$$($(1)_XFAIL)" $(TEST_LIMIT) "" \
 	  "$(BUILD)/top/$$($(1)_BUILD)/V$$($$($(1)_BUILD)_TB) $$($(1)_ARGS) \
-	  +verilator+coverage+file+$(RESULTS)/$(1).dat"
+	  $(if $(COVERAGE),+verilator+coverage+file+$(RESULTS)/$(1).dat)"
 endef
 $(foreach t,$(TOP_TESTS),$(eval $(call top_rule,$(t))))
 
@@ -104,12 +109,16 @@ test:
 	@dv/summary.sh $(RESULTS) $(UNIT_TESTS) $(TOP_TESTS)
 
 # ---- Coverage ----
-# Merges the data of the test runs, running any test whose result is missing
+# Reruns every test on coverage builds, lists the runs that failed there, and
+# merges their data
+COVER_BUILD := $(BUILD)/coverage
+
 coverage:
-	@$(MAKE) --no-print-directory -k -j $(JOBS) unit top || true
-	@mkdir -p $(BUILD)/coverage
-	@verilator_coverage --write $(BUILD)/coverage/merged.dat $(wildcard $(RESULTS)/*.dat)
-	@python3 dv/coverage/report.py $(BUILD)/coverage/merged.dat dv/coverage/exclusions.tsv \
+	@rm -rf $(COVER_BUILD)/results
+	@$(MAKE) --no-print-directory -k -j $(JOBS) COVERAGE=1 BUILD=$(COVER_BUILD) unit top || true
+	@dv/summary.sh $(COVER_BUILD)/results $(UNIT_TESTS) $(TOP_TESTS) | sed 's/^/coverage run: /' || true
+	@verilator_coverage --write $(COVER_BUILD)/merged.dat $(COVER_BUILD)/results/*.dat
+	@python3 dv/coverage/report.py $(COVER_BUILD)/merged.dat dv/coverage/exclusions.tsv \
 	  doc/test_plan.rst
 
 # ---- Formal ----

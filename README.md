@@ -53,9 +53,12 @@ make lint test elab coverage formal mutants
 
 `.ci/run` runs exactly that after checking its tools. It needs Verilator 5.052 with
 `verilator_coverage`, slang, Yosys with `read_slang`, SymbiYosys, eqy and Yices on the path,
-and Python 3 for the coverage report and the mutant runner. The test builds carry line,
-branch and user coverage, so `make coverage` merges the data of the `make test` runs
-(assertions on) and runs only tests whose result is missing. `make test` prints
+and Python 3 for the coverage report and the mutant runner. `make coverage` reruns every
+test on builds of its own with line, branch and user coverage and assertions on, merges the
+data with `verilator_coverage` and checks it against the 90% targets and the test plan's
+cover points. It does not share the test builds, because coverage counters change how
+Verilator settles combinational loops (the datapath test fails a one-hot assertion in
+`epm_pick_first` under coverage). `make test` prints
 one line per test and closes with `N passed, N failed`. A test listed as a known failure
 below runs and is reported as XFAIL, but does not fail the target. `make model` runs the
 protocol models with rumur and `make synth` runs unit-by-unit synthesis and pre-layout
@@ -100,7 +103,7 @@ Other results of the last full run are below.
 | `make test` | 42 passed and 3 failed, the 3 being the known failures `direct_bandwidth`, `switched_access` and `switched_malformed` (run before they were marked as known failures) |
 | `make mutants` | 30 live rows after three rows were drawn for M06 and M20, whose lines the scrub and tracker rewrites removed. Not rerun in full since. M22 and M25 go to eqy (`dv/mutants/equivalent.tsv`); the M21 proof returned unknown and the M22 partition step crashed, so M07, M13, M19, M21, M22 and M25 stay listed survivors in `dv/mutants/known.tsv` |
 | `make formal` | `extent_mgr`: no failure in 13 cycles (bounded). `cdc_fifo`: fails (test plan, section 2) |
-| `make coverage` | not completed, no figure measured |
+| `make coverage` | not completed, no figure measured; the datapath test fails on its coverage build |
 | `make model` | Both protocol models pass in four configurations, each under five minutes |
 | `make elab` | No latch, loop, undriven or multiply driven net in either build |
 | `make lint` | Verilator `-Wall` and slang clean on both builds, waivers in `rtl/lint/waivers.vlt` |
