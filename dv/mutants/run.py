@@ -157,7 +157,9 @@ def main():
     for row, (outcome, detail) in zip(rows, outcomes):
         note = ""
         live += outcome not in ("GONE", "NO-BUILD")
-        if outcome not in ("KILLED", "EQUIVALENT"):
+        if outcome in ("GONE", "NO-BUILD"):
+            note = "row leaves the table"
+        elif outcome not in ("KILLED", "EQUIVALENT"):
             if row[0] in waived:
                 note = "waived"
             elif row[0] in known:

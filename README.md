@@ -101,7 +101,7 @@ Other results of the last full run are below.
 | Check | Result |
 |---|---|
 | `make test` | 42 passed and 3 failed, the 3 being the known failures `direct_bandwidth`, `switched_access` and `switched_malformed` (run before they were marked as known failures) |
-| `make mutants` | 30 live rows after three rows were drawn for M06 and M20, whose lines the scrub and tracker rewrites removed. Not rerun in full since. M22 and M25 go to eqy (`dv/mutants/equivalent.tsv`); the M21 proof returned unknown and the M22 partition step crashed, so M07, M13, M19, M21, M22 and M25 stay listed survivors in `dv/mutants/known.tsv` |
+| `make mutants` | 30 live rows after three rows were drawn for M06 and M20, whose lines the scrub and tracker rewrites removed. Not rerun in full since. M22 and M25 go to eqy (`dv/mutants/equivalent.tsv`); the M21 proof returned unknown and eqy partitioning failed for M22 (crash) and M25 (conflicting matches), so M07, M13, M19, M21, M22 and M25 stay listed survivors in `dv/mutants/known.tsv` |
 | `make formal` | `extent_mgr`: no failure in 13 cycles (bounded). `cdc_fifo`: fails (test plan, section 2) |
 | `make coverage` | not completed, no figure measured; the datapath test fails on its coverage build |
 | `make model` | Both protocol models pass in four configurations, each under five minutes |
@@ -159,7 +159,7 @@ weakness found while building the block. A release needs every one of them close
   reviewed plan and have not been reviewed (design review, section 3).
 - Six mutants survive their unit's test (`dv/mutants/known.tsv`): M07, M13, M19 and the
   loop-bound mutants M21, M22 and M25, none proved equivalent yet (eqy returned unknown for
-  M21 and crashed in partitioning for M22). The three rows drawn last (M31, M32, M33)
+  M21 and failed in partitioning for M22 and M25). The three rows drawn last (M31, M32, M33)
   have not been run.
 - The clock-crossing FIFO proof fails (`make formal`, test plan, section 2). The
   counterexample has the read side pop never-written slots after a second write-side
