@@ -48,11 +48,17 @@ upstream port of two lanes carrying up to 16 hosts.
 The test command is:
 
 ```
-make lint test elab mutants
+make lint test elab coverage formal mutants
 ```
 
-`.ci/run` runs exactly that after checking its tools. It needs Verilator 5.052, slang and
-Yosys with `read_slang` on the path, and Python 3 for the mutant runner. `make test` prints
+`.ci/run` runs exactly that after checking its tools. It needs Verilator 5.052 with
+`verilator_coverage`, slang, Yosys with `read_slang`, SymbiYosys, eqy and Yices on the path,
+and Python 3 for the coverage report and the mutant runner. `make coverage` reruns every
+test on builds of its own with line, branch and user coverage and assertions on, merges the
+data with `verilator_coverage` and checks it against the 90% targets and the test plan's
+cover points. It does not share the test builds, because coverage counters change how
+Verilator settles combinational loops (the datapath test fails a one-hot assertion in
+`epm_pick_first` under coverage). `make test` prints
 one line per test and closes with `N passed, N failed`. A test listed as a known failure
 below runs and is reported as XFAIL, but does not fail the target. `make model` runs the
 protocol models with rumur and `make synth` runs unit-by-unit synthesis and pre-layout
@@ -95,7 +101,9 @@ Other results of the last full run are below.
 | Check | Result |
 |---|---|
 | `make test` | 42 passed and 3 failed, the 3 being the known failures `direct_bandwidth`, `switched_access` and `switched_malformed` (run before they were marked as known failures) |
-| `make mutants` | 29 mutants in the table (one row dropped because it does not build), 20 killed, 9 survivors listed in `dv/mutants/known.tsv` |
+| `make mutants` | 30 live rows after three rows were drawn for M06 and M20, whose lines the scrub and tracker rewrites removed. Not rerun in full since. M22 and M25 go to eqy (`dv/mutants/equivalent.tsv`); the M21 proof returned unknown and eqy partitioning failed for M22 (crash) and M25 (conflicting matches), so M07, M13, M19, M21, M22 and M25 stay listed survivors in `dv/mutants/known.tsv` |
+| `make formal` | `extent_mgr`: no failure in 13 cycles (bounded). `cdc_fifo`: fails (test plan, section 2) |
+| `make coverage` | not completed, no figure measured; the datapath test fails on its coverage build |
 | `make model` | Both protocol models pass in four configurations, each under five minutes |
 | `make elab` | No latch, loop, undriven or multiply driven net in either build |
 | `make lint` | Verilator `-Wall` and slang clean on both builds, waivers in `rtl/lint/waivers.vlt` |
@@ -140,13 +148,21 @@ weakness found while building the block. A release needs every one of them close
   not finish synthesis in this round.
 - `make pnr` does not exist yet, and the gate-level check of the synthesized netlist has
   not been run.
-- The coverage and formal targets are not built, although every unit now runs at the top
-  level.
+- The coverage target has not completed a full run, so no line or branch figure is
+  measured yet. Cover points whose signals were not found are missing from the test plan
+  (drain watermark and latency-class wait on the refreshed bank are approximated, see the
+  test plan, section 1).
+- Formal proofs cover the clock-crossing FIFO and the extent manager only. The decoder,
+  tracker partition, scheduler and refresh properties are not written (test plan,
+  section 2).
 - The clear engine with four slots and the four-deep pick history depart from the
   reviewed plan and have not been reviewed (design review, section 3).
-- Nine of the 29 mutants survive their unit's test (`dv/mutants/known.tsv`). Four need
-  fairness checks in the QoS and host-port tests, one a scheduler aging test, one an
-  analysis of the scheduler's column issue gate, and four loop-bound mutants still need an
-  equivalence proof.
+- Six mutants survive their unit's test (`dv/mutants/known.tsv`): M07, M13, M19 and the
+  loop-bound mutants M21, M22 and M25, none proved equivalent yet (eqy returned unknown for
+  M21 and failed in partitioning for M22 and M25). The three rows drawn last (M31, M32, M33)
+  have not been run.
+- The clock-crossing FIFO proof fails (`make formal`, test plan, section 2). The
+  counterexample has the read side pop never-written slots after a second write-side
+  pointer clear, with the clock ratio left free. Reachability at 500 and 600 MHz is open.
 - Top-level tests for DR-02, DR-04, DR-11, R2-1 and R2-5 and the counterexample tests of
   the protocol models are not written yet.
