@@ -39,6 +39,9 @@ package epm_pool_model_pkg;
     // still get ACCESS may not land either. Neither can hide older data.
     bit        optional;
     bit        is_clear;
+    // Completed after its host lost and regained the extent, so it may have
+    // waited in the pool and been admitted under the later ownership
+    bit        late;
   endclass
 
   class epm_line_state;
@@ -361,8 +364,18 @@ package epm_pool_model_pkg;
 
     function void write_done(input epm_dline_t dline, input epm_write_rec write,
                              input realtime now);
+      int extent;
       write.done     = now;
       write.optional = 1'b0;
+      extent         = int'(dline_extent(dline));
+      for (int number = 1; number < ext_epochs[extent].size(); number++) begin
+        if (ext_epochs[extent][number].owner == write.owner &&
+            ext_epochs[extent][number-1].owner != write.owner &&
+            ext_epochs[extent][number].from_lo > write.sent &&
+            ext_epochs[extent][number].from_lo < now) begin
+          write.late = 1'b1;
+        end
+      end
       prune(dline, now);
     endfunction
 
@@ -431,6 +444,7 @@ package epm_pool_model_pkg;
       if (later.optional) return 1'b0;
       if (later.is_clear && earlier.is_clear) return later.sent > earlier.sent;
       if (later.is_clear && pooled_across(later, earlier.owner, earlier.done)) return 1'b0;
+      if (later.is_clear && earlier.late && later.sent < earlier.done) return 1'b0;
       if (later.is_clear) return !after_clear(later, earlier.owner, earlier.sent);
       if (earlier.is_clear) return after_clear(earlier, later.owner, later.sent);
       if (later.sent > earlier.done) return 1'b1;

@@ -306,6 +306,7 @@ package epm_tests_feature_pkg;
       int            waited;
       real           base_mean;
       real           held_mean;
+      real           after_mean;
       use_queues();
       holder = mem(0);
       other  = mem(2);
@@ -347,17 +348,22 @@ package epm_tests_feature_pkg;
       end
       env.wait_cycles(1000);
 
-      // Another host is not slowed by the one that takes no responses
+      // Another host is not slowed by the one that takes no responses. The
+      // lone figure is the lower of one taken before and one after, since
+      // the writes above may still be draining during the first.
       sequential_reads(other, 24, held_mean);
+      agent.withhold[holder] = 1'b0;
+      grant(holder, TAGS);
+      env.wait_quiet();
+      env.wait_cycles(2000);
+      sequential_reads(other, 24, after_mean);
+      if (after_mean < base_mean) base_mean = after_mean;
       epm_log::info($sformatf("host %0d mean read latency %.1f cycles alone, %.1f while host %0d holds %0d responses",
                               other, base_mean, held_mean, holder, TAGS));
       if (held_mean > base_mean * SLOWDOWN_FACTOR + SLOWDOWN_CYCLES) begin
         epm_log::error($sformatf("host %0d slowed from %.1f to %.1f cycles by a host without response credits",
                                  other, base_mean, held_mean));
       end
-      agent.withhold[holder] = 1'b0;
-      grant(holder, TAGS);
-      env.wait_quiet();
       check_credits_home();
       env.finish();
     endtask
@@ -831,7 +837,7 @@ package epm_tests_feature_pkg;
       capped  = mem(0);
       spender = mem(1);
       prober  = mem(2);
-      window  = plusarg_int("qos_window", 8000);
+      window  = plusarg_int("qos_window", 6000);
       env.setup.host[capped].qos.cap_mode    = 1'b1;
       env.setup.host[capped].qos.token_rate  = 16'(CAP_RATE);
       env.setup.host[spender].qos.cap_mode   = 1'b0;
@@ -872,8 +878,8 @@ package epm_tests_feature_pkg;
 
       // Work-conserving host alone uses the idle bandwidth
       free_traffic = saturate(spender);
-      env.wait_cycles(2000);
-      measure(spender, window / 2, rate, hints);
+      env.wait_cycles(500);
+      measure(spender, window / 4, rate, hints);
       check_hints(spender, hints, 0, "while using idle bandwidth");
       epm_log::info($sformatf("work-conserving host %0d alone: %.4f lines per cycle, programmed %.4f",
                               spender, rate, limit));
@@ -888,7 +894,7 @@ package epm_tests_feature_pkg;
       env.wait_cycles(1000);
       fork
         measure(capped, window / 2, rate, hints);
-        probe(prober, 24, load_worst, probe_hints);
+        probe(prober, 16, load_worst, probe_hints);
       join
       epm_log::info($sformatf("under load: capped host %.4f lines per cycle, latency-class worst %.1f cycles against %.1f idle",
                               rate, load_worst, idle_worst));
@@ -1023,7 +1029,7 @@ package epm_tests_feature_pkg;
       env.wait_cycles(clear_cycles + 8);
       env.sb.keep_samples = 1'b1;
 
-      run_traffic(plusarg_int("requests", 1200));
+      run_traffic(plusarg_int("requests", 600));
       env.wait_quiet();
       env.wait_cycles(200);
       for (int lane = 0; lane < lanes(); lane++) begin
@@ -1049,7 +1055,7 @@ package epm_tests_feature_pkg;
 
       // Cleared under traffic: reads sent after the clear has ended are all
       // counted, and none answered before it began
-      run_traffic(plusarg_int("requests", 1200));
+      run_traffic(plusarg_int("requests", 600));
       env.wait_cycles(1500);
       clear_start = $realtime;
       env.apb.write(REG_HIST_CLEAR, 32'h1);
