@@ -142,11 +142,11 @@ tests are top-level tests of the direct build.
           only for an Active extent, so neither the
           four slots nor the stopped clear of a
           Release is model checked
-   R3-4   A row-hit read stream to one bank. The       Bandwidth   Open. Only row picks should mask a bank,     No test yet
-          change assumes every same-bank constraint                and column picks should only move the
-          exceeds 16 DRAM clocks, but RD to RD of one              earliest column slot of their rank and bank
-          bank is bounded by tCCD_L (12 clocks) and RD             group. The claim is removed from this
-          to WR by tRTW (14). If a column pick masks               document
+   R3-4   A row-hit read stream to one bank. The       Bandwidth   The claim is removed from this document.     ``direct_corner_history_row_hit``
+          change assumes every same-bank constraint                The design issues row-hit RDs to one bank
+          exceeds 16 DRAM clocks, but RD to RD of one              12 clocks apart, so its column picks do not
+          bank is bounded by tCCD_L (12 clocks) and RD             mask their bank
+          to WR by tRTW (14). If a column pick masks
           its bank for the four history cycles, the
           stream issues one RD per 16 clocks instead
           of 12. The 64 lines of a row sit in one
@@ -166,9 +166,10 @@ tests are top-level tests of the direct build.
 A constraint of exactly 16 DRAM clocks between a pick and the pick four cycles
 later could be missed if the pick at the history's edge were in neither the
 history nor the registered state. The documents do not say which of the two
-holds it, so no fault could be shown. The case is left to a directed test that
-programs tCCD_L, tRRD_L, tCCD_L_WR and tRTP to 15, 16 and 17 clocks under the
-DDR5 model's checks.
+holds it, so no fault could be shown. ``direct_corner_history_edge_15``,
+``direct_corner_history_edge_16`` and ``direct_corner_history_edge_17`` program
+tCCD_L, tRRD_L, tCCD_L_WR and tRTP to 15, 16 and 17 clocks under random row
+misses, and the DDR5 model finds no violation.
 
 Two further cases were worked and found sound. A demand clear for a fifth extent
 cannot occur, because a write is held only for a region of a Clearing extent,

@@ -164,8 +164,8 @@ direct_model_e6_ARGS  := +test=model_e6 +verilator+seed+3716 $(TOP_RUN)
 # ---- Patrol scrub, with counterexamples T5 and E2 ----
 TOP_TESTS += direct_model_t5
 direct_model_t5_BUILD := direct
-direct_model_t5_ARGS  := +test=scrub +verilator+seed+3705 $(TOP_RUN)
+direct_model_t5_ARGS  := +test=scrub +refresh=0 +verilator+seed+3705 $(TOP_RUN)
 
 TOP_TESTS += direct_model_e2
 direct_model_e2_BUILD := direct
-direct_model_e2_ARGS  := +test=model_e2 +verilator+seed+3712 $(TOP_RUN)
+direct_model_e2_ARGS  := +test=model_e2 +refresh=0 +verilator+seed+3712 $(TOP_RUN)

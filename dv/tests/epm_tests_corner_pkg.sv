@@ -17,6 +17,9 @@ package epm_tests_corner_pkg;
 
   localparam realtime DRAM_PERIOD_PS = CORE_PERIOD_PS / SLOTS;
 
+  // Scrub counters, not yet in the register package
+  localparam epm_apb_addr_t ERR_SCRUB_ADDR = 16'h0524;
+
   // ==========================================================================
   // PHY command record
   // ==========================================================================
@@ -1540,6 +1543,21 @@ package epm_tests_corner_pkg;
                                  row_col, kind, dline_text(dline)));
       end
       if (kind == 0 && info[31:24] == 8'h0) epm_log::error({what, ": CE captured with a zero syndrome"});
+      if (info[19:16] != 4'h0) epm_log::error({what, ": HOST field set for an ECC detection"});
+      env.apb.read(REG_FIRST_HA_LO, info);
+      env.apb.read(REG_FIRST_HA_HI, row_col);
+      if (info != 0 || row_col != 0) epm_log::error({what, ": host address set for an ECC detection"});
+    endtask
+
+    local task expect_cleared_capture(input string what);
+      logic [31:0] value;
+      epm_apb_addr_t addrs[4];
+      addrs = '{REG_FIRST_INFO, REG_FIRST_RC, REG_FIRST_HA_LO, REG_FIRST_HA_HI};
+      foreach (addrs[index]) begin
+        env.apb.read(addrs[index], value);
+        if (value != 0) epm_log::error($sformatf("%s: 0x%04h reads 0x%08h after re-arming", what,
+                                                 addrs[index], value));
+      end
     endtask
 
     local task expect_irq(input bit expected, input string what);
@@ -1580,11 +1598,11 @@ package epm_tests_corner_pkg;
       env.apb.read(REG_FIRST_INFO, info);
       env.apb.read(REG_FIRST_HA_LO, low);
       env.apb.read(REG_FIRST_HA_HI, high);
-      if (!info[0] || info[2:1] != 2'd2 || info[3] || int'(info[19:16]) != mem(1) ||
-          {high[9:0], low} != access.addr) begin
+      if (info != {12'h0, 4'(mem(1)), 12'h0, 1'b0, 2'd2, 1'b1} || {high[9:0], low} != access.addr) begin
         epm_log::error($sformatf("access capture 0x%08h 0x%03h_%08h, expected host %0d at 0x%011h",
                                  info, high[9:0], low, mem(1), access.addr));
       end
+      env.apb.expect_read(REG_FIRST_RC, '1, 32'h0, "FIRST_RC of an access error at decode");
 
       // Malformed messages are counted and not captured
       void'(send(mem(1), 3'd0, CLASS_BW, own_line(0, 1)));
@@ -1652,17 +1670,18 @@ package epm_tests_corner_pkg;
 
       // Re-arm: the next report is captured, whatever its kind
       env.apb.write(REG_ERR_CLEAR, 32'h10);
-      env.apb.read(REG_FIRST_INFO, info);
-      if (info[0]) epm_log::error("capture still valid after re-arming");
+      expect_cleared_capture("first re-arm");
       wait_answer(send(mem(0), OPC_READ, CLASS_BW, writes[1].addr));
       expect_capture(1, 1'b0, lines[1], "UE after re-arming");
       wait_answer(send(mem(0), OPC_READ, CLASS_BW, writes[0].addr));
       expect_capture(1, 1'b0, lines[1], "CE after the UE");
       env.apb.write(REG_ERR_CLEAR, 32'h10);
+      expect_cleared_capture("second re-arm");
       wait_answer(send(mem(0), OPC_READ, CLASS_LAT, writes[0].addr));
       expect_capture(0, 1'b0, lines[0], "CE after re-arming");
       expect_counter(REG_ERR_CE, 2, "CE after re-arming");
       expect_counter(REG_ERR_UE, 1, "UE after re-arming");
+      env.apb.expect_read(ERR_SCRUB_ADDR, '1, 32'h0, "ERR_SCRUB with host detections only");
       env.finish();
     endtask
   endclass
@@ -1725,8 +1744,8 @@ package epm_tests_corner_pkg;
       wait_all();
       env.wait_cycles(1500);
       stop_watch();
-      if (burst_data(env.backdoor.peek(int'(dline_sc(line)), dline_dram(line))) == host_write.data) begin
-        epm_log::error($sformatf("%s holds the old owner's data after the clear", dline_text(line)));
+      if (burst_data(env.backdoor.peek(int'(dline_sc(line)), dline_dram(line))) != '0) begin
+        epm_log::error($sformatf("%s does not hold the clear's zeros", dline_text(line)));
       end
       env.finish();
     endtask
@@ -1827,7 +1846,7 @@ package epm_tests_corner_pkg;
       end
 
       // Correctable error ahead of the walk, written back corrected
-      env.apb.write(REG_ERR_CLEAR, 32'h1F);
+      env.apb.write(REG_ERR_CLEAR, 32'h3F);
       target   = epm_dline_t'(longint'(walk[$]) + 20 * stride);
       original = env.backdoor.peek(int'(dline_sc(target)), dline_dram(target));
       env.backdoor.flip(int'(dline_sc(target)), dline_dram(target), 9, 40'h00_0000_0800);
@@ -1838,6 +1857,7 @@ package epm_tests_corner_pkg;
         epm_log::error($sformatf("scrub did not write %s back corrected", dline_text(target)));
       end
       expect_counter(REG_ERR_CE, 1, "CE after the scrub");
+      env.apb.expect_read(ERR_SCRUB_ADDR, '1, 32'h1, "ERR_SCRUB after one scrub CE");
       env.apb.read(REG_FIRST_INFO, info);
       if (!info[0] || info[2:1] != 2'd0 || !info[3]) begin
         epm_log::error($sformatf("scrub CE capture 0x%08h, expected a valid CE with SCRUB set", info));
