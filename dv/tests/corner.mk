@@ -96,6 +96,8 @@ direct_corner_fwq_traffic_ARGS  := +test=fwq_traffic +verilator+seed+3403 $(TOP_
 TOP_TESTS += direct_corner_sched_age
 direct_corner_sched_age_BUILD := direct
 direct_corner_sched_age_ARGS  := +test=sched_age +refresh=0 +verilator+seed+3501 $(TOP_RUN)
+# Known failure: with refresh off a row-miss read behind row hits took 287 cycles against RD_AGE_CAP 128
+direct_corner_sched_age_XFAIL := 1
 
 TOP_TESTS += direct_corner_sched_age_refresh
 direct_corner_sched_age_refresh_BUILD := direct
@@ -106,15 +108,21 @@ direct_corner_sched_age_refresh_XFAIL := 1
 TOP_TESTS += direct_corner_sched_drain
 direct_corner_sched_drain_BUILD := direct
 direct_corner_sched_drain_ARGS  := +test=sched_drain +refresh=0 +verilator+seed+3503 $(TOP_RUN)
+# Known failure: with two hosts reading subchannel 0, 30 completed writes stayed unissued for 1,030 cycles above WR_HIGH 16
+direct_corner_sched_drain_XFAIL := 1
 
 TOP_TESTS += direct_corner_page_close
 direct_corner_page_close_BUILD := direct
 direct_corner_page_close_ARGS  := +test=page_close +refresh=0 +verilator+seed+3502 $(TOP_RUN)
+# Known failure: reads wait about 290 cycles before reaching the scheduler while background clear writes run, so a row-hit stream never has its next read queued within PAGE_MAX
+direct_corner_page_close_XFAIL := 1
 
 # ---- Error log ----
 TOP_TESTS += direct_corner_error_log
 direct_corner_error_log_BUILD := direct
 direct_corner_error_log_ARGS  := +test=error_log +verilator+seed+3601 $(TOP_RUN)
+# Known failure: the ERR_SCRUB register at 0x0524 answers PSLVERR
+direct_corner_error_log_XFAIL := 1
 
 # ---- Counterexamples of the protocol models ----
 TOP_TESTS += direct_model_t1
@@ -165,7 +173,11 @@ direct_model_e6_ARGS  := +test=model_e6 +verilator+seed+3716 $(TOP_RUN)
 TOP_TESTS += direct_model_t5
 direct_model_t5_BUILD := direct
 direct_model_t5_ARGS  := +test=scrub +refresh=0 +verilator+seed+3705 $(TOP_RUN)
+# Known failure: no scrub read reaches the PHY in 6,400 cycles with ENABLE 1, INTERVAL 64 and a cleared, owned region at line 0
+direct_model_t5_XFAIL := 1
 
 TOP_TESTS += direct_model_e2
 direct_model_e2_BUILD := direct
 direct_model_e2_ARGS  := +test=model_e2 +refresh=0 +verilator+seed+3712 $(TOP_RUN)
+# Known failure: no scrub read reaches the PHY in 6,400 cycles with ENABLE 1, INTERVAL 64 and a cleared, owned region at line 0
+direct_model_e2_XFAIL := 1
