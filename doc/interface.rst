@@ -148,7 +148,9 @@ Request credits are kept per host and class. A host may send a message of class
 allocation registers are read when the port becomes ready, so a change takes
 effect at the next port reset or enable. The credits of one port must not sum to
 more than its pool, which holds 32 messages in the direct build and 64 in the
-switched build.
+switched build. In the switched build both lanes share the pool, so the fabric
+switch may carry any host on either lane and a host may change lanes between
+messages. Every credit of the port may be spent on one lane.
 
 A credit comes back when the message leaves the ingress pool at admission, or,
 for a message answered by an error response at decode, when that error response
@@ -222,18 +224,30 @@ regions are zeroed by a background clear in ascending region order, a demanded
 region first. A whole extent takes 4,194,304 zero writes, about 7 ms at the full
 rate of one a cycle. A read of a region the
 clear has not passed returns zeros. A write to such a region waits until that
-region has been cleared, which the clear engine does next at demand priority, and
-later requests of the same host and class wait behind it. When every region has
+region has been cleared, which the clear engine does next at demand priority.
+Section 4 gives the order of the requests that follow it. When every region has
 been cleared the extent becomes Active and clean.
 
 4 Ordering and Outcomes
 =======================
 
 Requests are admitted into the transaction tracker one or two per core cycle.
-Within one host, one class and one lane, requests are admitted in arrival order.
-Nothing else is ordered, so two requests of different hosts, different classes or
-different lanes may be admitted in either order, unless the first one's response
-reached the host before the second was sent.
+Within one host, one class and one lane, requests are admitted in arrival order,
+with the single exception of a write to an uncleared region below. Nothing else
+is ordered, so two requests of different hosts, different classes or different
+lanes may be admitted in either order, unless the first one's response reached
+the host before the second was sent.
+
+A host write to a region that its clear has not passed is parked while the region
+is cleared. Later reads of the same host and class to other lines are admitted
+ahead of the parked write, so a latency-class read never waits for the clear of
+another line's region. A later read of the parked write's line waits until that
+write has been admitted and returns its data. Later writes of the same host and
+class wait behind the parked write, and so does every request of the host and
+class that arrives behind a waiting read. Each host and class has one park, so a
+second write to an uncleared region waits at the head of its queue until the
+first has been admitted. The write completion of a parked write is sent when it
+is admitted.
 
 A read returns the data of the last write to its line admitted before it, or
 zeros if there is none since the extent was last handed out. For a checker this
@@ -253,8 +267,10 @@ outcome wherever requests meet on one line or resource.
    Write after read, same line                 The read returns the older data
    Read of a write not yet sent to DRAM        Data copied from the write buffer, no ECC event
    Read of an uncleared region                 Zeros, status OK, no DRAM access
-   Host write to an uncleared region           Waits for its region to be cleared, then admitted
-                                               and completed, and later reads see it
+   Host write to an uncleared region           Parked until its region has been cleared, then
+                                               admitted and completed. Later reads of its line
+                                               return its data, and later reads of other lines
+                                               may be admitted ahead of it
    Scrub write-back against host or clear      Write-back dropped if any write to the line was
    write                                       admitted after the scrub read (section 5.6)
    Release with requests in flight             Requests admitted before the release complete
@@ -884,8 +900,8 @@ background clear is admitted on idle capacity (rank 6) to subchannel ``s`` only
 when all of the conditions below hold in that core cycle:
 
 * no host request is admitted to ``s``,
-* no host read of ``s`` is in the tracker, in stage B or in the cycle between
-  the grant and stage B,
+* no read of ``s`` (host or scrub) is in the tracker, in stage B or in the
+  cycle between the grant and stage B,
 * fewer than 8 writes of ``s`` are in the tracker, in stage B or in the cycle
   between the grant and stage B.
 
@@ -920,10 +936,10 @@ taken in core cycle ``n - 2``.
    ========  ====================================================================
    Quantity  Meaning
    ========  ====================================================================
-   ``Q``     Requests of host ``h`` in the ingress pool, both classes. A request
-             is counted from the cycle after it is written into the pool until
-             the cycle in which admission grants it. A read that skips stage A
-             is never counted.
+   ``Q``     Requests of host ``h`` in the ingress pool, both classes, parked
+             writes included. A request is counted from the cycle after it is
+             written into the pool up to and including the cycle in which
+             admission grants it. A read that skips stage A is never counted.
    ``C``     ``CREDITS_LAT + CREDITS_BW`` of host ``h``
    ``B``     1 when host ``h`` has a bandwidth-class request in the pool and is
              out of profile (section 12.1), else 0

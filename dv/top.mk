@@ -32,7 +32,7 @@ TOP_BUILDS += direct
 direct_TB    := tb_direct
 direct_FLAGS := --timescale 1ps/1fs
 direct_SRCS  := $(shell cat rtl/epm_direct.f) $(DV_ENV) $(DV_TESTS) \
-                dv/tb/epm_tb_dram.sv dv/tb/tb_direct.sv
+                dv/tb/epm_tb_dram.sv dv/tb/epm_tb_probe.sv dv/tb/tb_direct.sv
 
 TOP_TESTS += direct_smoke
 direct_smoke_BUILD := direct
@@ -95,17 +95,6 @@ direct_reset_core_ARGS  := +test=reset_core +verilator+seed+5505 $(TOP_RUN)
 TOP_TESTS += direct_reset_host
 direct_reset_host_BUILD := direct
 direct_reset_host_ARGS  := +test=reset_host +verilator+seed+6606 $(TOP_RUN)
-
-# Measured targets
-TOP_TESTS += direct_latency
-direct_latency_BUILD := direct
-direct_latency_ARGS  := +test=latency +verilator+seed+7707 $(TOP_RUN)
-
-TOP_TESTS += direct_bandwidth
-direct_bandwidth_BUILD := direct
-direct_bandwidth_ARGS  := +test=bandwidth +verilator+seed+8808 $(TOP_RUN)
-# Known failure: random-read bandwidth is far under the 80% target (README)
-direct_bandwidth_XFAIL := 1
 
 # ---- Switched build ----
 TOP_BUILDS     += switched

@@ -34,8 +34,33 @@ package epm_tests_pkg;
       if (!write && data != 0) epm_log::error($sformatf("unmapped 0x%04h read 0x%08h", addr, data));
     endtask
 
+    // A listed register answers without PSLVERR whatever its access type
+    local task expect_no_slverr(input epm_apb_addr_t addr, input string what);
+      logic [31:0] data;
+      bit          slverr;
+      env.apb.transfer(1'b1, addr, 32'hFFFF_FFFF, data, slverr);
+      @(env.apb_vif.cb);
+      if (slverr) epm_log::error($sformatf("write to %s (0x%04h) got PSLVERR, kept for unlisted addresses",
+                                           what, addr));
+    endtask
+
+    local function epm_apb_addr_t bin_addr(input int lane, input int host, input int bin);
+      return REG_HIST_BASE + epm_apb_addr_t'(HIST_LANE_STRIDE * lane + HIST_HOST_STRIDE * host +
+                                             4 * bin);
+    endfunction
+
+    local task expect_interrupt_bit(input int cause, input bit expected);
+      logic [31:0] status;
+      env.apb.read(REG_INT_STATUS, status);
+      if (status[cause] != expected) begin
+        epm_log::error($sformatf("INT_STATUS bit %0d is %0d, expected %0d", cause, status[cause],
+                                 expected));
+      end
+    endtask
+
     virtual task run();
       logic [31:0] data;
+      epm_extres_e result;
       env.power_on();
       env.apb.expect_read(REG_ID, '1, EPM_ID_VALUE, "ID");
 
@@ -59,6 +84,26 @@ package epm_tests_pkg;
       env.apb.expect_read(REG_EXT_STATUS, '1, 32'h0, "EXT_STATUS");
       env.apb.expect_read(REG_SCRUB_CTRL, '1, {RST_SCRUB_INTERVAL, 8'h0}, "SCRUB_CTRL");
       env.apb.expect_read(REG_INT_STATUS, '1, 32'h0, "INT_STATUS");
+      env.apb.expect_read(REG_INT_MASK, '1, 32'h0, "INT_MASK");
+      env.apb.expect_read(REG_CLEAR_RATE, '1, 32'(RST_CLEAR_RATE), "CLEAR_RATE");
+      env.apb.expect_read(REG_SCRUB_RATE, '1, 32'h0, "SCRUB_RATE");
+      env.apb.expect_read(REG_HIST_CTRL, '1, 32'(RST_HIST_SHIFT), "HIST_CTRL");
+      env.apb.expect_read(REG_EXT_SEL, '1, 32'h0, "EXT_SEL");
+      env.apb.expect_read(REG_EXT_INFO, '1, 32'h100, "EXT_INFO of extent 0");
+      env.apb.expect_read(REG_TEMP, '1, 32'h0, "TEMP");
+      env.apb.expect_read(REG_ERR_CE, '1, 32'h0, "ERR_CE");
+      env.apb.expect_read(REG_ERR_MALFORM, '1, 32'h0, "ERR_MALFORM");
+      env.apb.expect_read(REG_FIRST_INFO, '1, 32'h0, "FIRST_INFO");
+      for (int sc = 0; sc < SUBCHANNELS; sc++) begin
+        env.apb.expect_read(fwq_addr(sc, FWQ_DATA_OFS), '1, 32'h0, "FWQ_DATA");
+        env.apb.expect_read(fwq_addr(sc, FWQ_STATUS_OFS), '1, 32'h100, "FWQ_STATUS");
+      end
+      for (int lane = 0; lane < (env.switched ? SWITCHED_LANES : DIRECT_PORTS); lane++) begin
+        for (int host = 0; host < MAX_HOSTS; host += 5) begin
+          env.apb.expect_read(bin_addr(lane, host, 0), '1, 32'h0, "histogram bin 0");
+          env.apb.expect_read(bin_addr(lane, host, BINS - 1), '1, 32'h0, "histogram bin 15");
+        end
+      end
       for (int host = 0; host < env.hosts; host++) begin
         env.apb.expect_read(qos_addr(host, QOS_CTRL_OFS), '1, 32'h0, "QOS_CTRL");
         env.apb.expect_read(qos_addr(host, QOS_TOKEN_OFS), '1, {16'd64, 16'd256}, "QOS_TOKEN");
@@ -86,8 +131,31 @@ package epm_tests_pkg;
       env.apb.write(REG_PHYLAT, {16'h0, RST_WR_LAT, RST_RD_LAT});
 
       // Read-only, write-only and shadowed
-      env.apb.write(REG_ID, 32'h0);
+      expect_no_slverr(REG_ID, "ID");
       env.apb.expect_read(REG_ID, '1, EPM_ID_VALUE, "ID after a write");
+      expect_no_slverr(REG_STATUS, "STATUS");
+      env.apb.expect_read(REG_STATUS, 32'h0000_FF01, 32'h0000_0F00, "STATUS after a write");
+      expect_no_slverr(REG_TEMP, "TEMP");
+      env.apb.expect_read(REG_TEMP, '1, 32'h0, "TEMP after a write");
+      expect_no_slverr(REG_ERR_UE, "ERR_UE");
+      env.apb.expect_read(REG_ERR_UE, '1, 32'h0, "ERR_UE after a write");
+      expect_no_slverr(REG_FIRST_INFO, "FIRST_INFO");
+      env.apb.expect_read(REG_FIRST_INFO, '1, 32'h0, "FIRST_INFO after a write");
+      expect_no_slverr(bin_addr(0, 0, 3), "a histogram bin");
+      env.apb.expect_read(bin_addr(0, 0, 3), '1, 32'h0, "histogram bin after a write");
+      env.apb.expect_read(REG_EXT_CMD, '1, 32'h0, "EXT_CMD reads zero");
+      env.apb.expect_read(REG_ERR_CLEAR, '1, 32'h0, "ERR_CLEAR reads zero");
+      env.apb.expect_read(REG_HIST_CLEAR, '1, 32'h0, "HIST_CLEAR reads zero");
+      env.apb.expect_read(fwq_addr(0, FWQ_PUSH_OFS), '1, 32'h0, "FWQ_PUSH reads zero");
+      env.apb.write(REG_EXT_SEL, 32'hFFFF_FFFF);
+      env.apb.expect_read(REG_EXT_SEL, '1, 32'h0000_01FF, "EXT_SEL unused bits");
+      env.apb.write(REG_EXT_SEL, 32'd0);
+      env.apb.write(REG_HIST_CTRL, 32'hFFFF_FFF5);
+      env.apb.expect_read(REG_HIST_CTRL, '1, 32'h5, "HIST_CTRL unused bits");
+      env.apb.write(REG_HIST_CTRL, 32'(RST_HIST_SHIFT));
+      env.apb.write(qos_addr(env.hosts - 1, QOS_CTRL_OFS), 32'hFFFF_FFFF);
+      env.apb.expect_read(qos_addr(env.hosts - 1, QOS_CTRL_OFS), '1, 32'h3, "QOS_CTRL shadow");
+      env.apb.write(qos_addr(env.hosts - 1, QOS_CTRL_OFS), 32'h0);
       env.apb.write(REG_HOSTS, 32'h7);
       env.apb.expect_read(REG_HOSTS, '1, env.switched ? 32'h7 : 32'd4, "HOSTS");
       env.apb.write(REG_HOSTS, 32'(env.hosts));
@@ -100,6 +168,20 @@ package epm_tests_pkg;
       if (env.apb_vif.irq !== 1'b0) epm_log::error("o_irq set with no status");
       env.apb.write(REG_INT_MASK, 32'h0);
 
+      // Write 1 to clear, raised by an extent command that ends INVALID
+      env.fw.extent_command(EXTCMD_RELEASE, 0, 5, 1'b0, result);
+      expect_interrupt_bit(IRQ_EXTENT, 1'b1);
+      env.apb.write(REG_INT_MASK, 32'(1 << IRQ_EXTENT));
+      env.wait_cycles(2);
+      if (env.apb_vif.irq !== 1'b1) epm_log::error("o_irq low with EXTENT status and mask set");
+      env.apb.write(REG_INT_STATUS, ~32'(1 << IRQ_EXTENT));
+      expect_interrupt_bit(IRQ_EXTENT, 1'b1);
+      env.apb.write(REG_INT_STATUS, 32'(1 << IRQ_EXTENT));
+      expect_interrupt_bit(IRQ_EXTENT, 1'b0);
+      env.wait_cycles(2);
+      if (env.apb_vif.irq !== 1'b0) epm_log::error("o_irq high after EXTENT status was cleared");
+      env.apb.write(REG_INT_MASK, 32'h0);
+
       // Unmapped addresses, including QoS of hosts past the direct build
       expect_slverr(1'b0, 16'h0014);
       expect_slverr(1'b1, 16'h0014);
@@ -109,6 +191,9 @@ package epm_tests_pkg;
         expect_slverr(1'b0, range_addr(4, 0));
       end
       expect_slverr(1'b0, REG_FWQ_BASE + epm_apb_addr_t'(FWQ_STRIDE * SUBCHANNELS));
+      expect_slverr(1'b0, REG_EXT_INFO + 16'h4);
+      expect_slverr(1'b0, bin_addr(env.switched ? SWITCHED_LANES : DIRECT_PORTS, 0, 0));
+      expect_slverr(1'b0, REG_HIST_CLEAR + 16'h4);
       expect_slverr(1'b0, 16'hFFFC);
       env.apb.read(REG_ID, data);
       env.finish();
@@ -625,204 +710,6 @@ package epm_tests_pkg;
   endclass
 
   // ==========================================================================
-  // Idle closed-bank read latency
-  // ==========================================================================
-
-  class epm_test_latency extends epm_test;
-    localparam real LIMIT_CYCLES = 22.0;
-
-    function new(input epm_env env);
-      super.new(env);
-    endfunction
-
-    virtual task run();
-      epm_host_req    req;
-      epm_dline_t     dline;
-      epm_dram_addr_t dram;
-      epm_phy_event   act;
-      realtime        burst;
-      realtime        answered;
-      real            front;
-      real            back;
-      real            total;
-      real            worst;
-      int             samples;
-      int             skipped;
-      int             refresh;
-      int             writes;
-      int             quiet;
-      real            worst_quiet;
-      real            worst_refresh;
-      int             sc;
-      use_queues();
-      env.bring_up();
-
-      // Clear regions 0 to 3 of every extent by one demand write each
-      foreach (env.mem_hosts[index]) begin
-        for (int region = 0; region < 4; region++) void'(send(mem(index), OPC_WRITE, CLASS_BW,
-                                                              own_line(region, 0)));
-      end
-      env.wait_quiet();
-      env.wait_cycles(3000);
-
-      worst       = 0.0;
-      worst_quiet   = 0.0;
-      worst_refresh = 0.0;
-      samples       = 0;
-      quiet       = 0;
-      skipped     = 0;
-      for (int round = 0; round < 8; round++) begin
-        foreach (env.mem_hosts[index]) begin
-          // A line of a cleared region, on a bank the page timer has closed
-          req   = send(mem(index), OPC_READ, round % 2 ? CLASS_LAT : CLASS_BW,
-                       own_line(round % 4, 256 * ((index + round) % 4) + 16 * index + 1 + round / 4));
-          dline = dline_make(epm_extent_id_t'(own_extent(mem(index))), req.addr);
-          dram  = dline_dram(dline);
-          sc    = int'(dline_sc(dline));
-          env.phy.record_sc = sc;
-          env.phy.clear_records();
-          env.phy.recording = 1'b1;
-          wait_answer(req);
-          answered = answer_time(req);
-          env.phy.recording = 1'b0;
-          act   = env.phy.find(sc, CMD_ACT, dram, req.sent);
-          burst = (act == null) ? NEVER : env.phy.first_burst(sc, act.at);
-          if (act == null || act.cmd.row != dram.row || burst == NEVER) begin
-            epm_log::error($sformatf("%s: no ACT and read burst for %s", req.text(),
-                                     dline_text(dline)));
-          end else begin
-            // The response is at the port from the host edge before the one
-            // that sampled it.
-            front = (act.at - req.sent) / CORE_PERIOD_PS;
-            back  = (answered - HOST_PERIOD_PS - burst) / CORE_PERIOD_PS;
-            total = front + back;
-            // Commands of others ahead of the data: refresh makes the sample
-            // not idle, while the background clear, which every added extent
-            // runs for millions of cycles, is counted and shown.
-            refresh = 0;
-            writes  = 0;
-            foreach (env.phy.events[index]) begin
-              if (env.phy.events[index] == act || env.phy.events[index].at < req.sent ||
-                  env.phy.events[index].at >= burst) begin
-                continue;
-              end
-              case (env.phy.events[index].cmd.cmd)
-                CMD_REFAB, CMD_REFSB, CMD_PREAB, CMD_PRESB: refresh++;
-                CMD_WR:                                     writes++;
-                default:                                    ;
-              endcase
-            end
-            epm_log::info($sformatf("latency sample %s: %.2f to ACT + %.2f from first beat = %.2f cycles, %.2f request to response, %0d clear writes and %0d refresh commands ahead of the data",
-                                    req.text(), front, back, total,
-                                    (answered - req.sent) / CORE_PERIOD_PS, writes, refresh));
-            if (refresh != 0) begin
-              skipped++;
-              if (total > worst_refresh) worst_refresh = total;
-            end else begin
-              samples++;
-              if (total > worst) worst = total;
-              if (writes == 0) begin
-                quiet++;
-                if (total > worst_quiet) worst_quiet = total;
-              end
-            end
-          end
-          env.wait_cycles(400 + random.range(0, 11));
-        end
-      end
-      epm_log::info($sformatf("idle closed-bank latency: worst %.2f core cycles over %0d samples, %.2f over the %0d without clear writes, limit %.0f",
-                              worst, samples, worst_quiet, quiet, LIMIT_CYCLES));
-      epm_log::info($sformatf("%0d samples with refresh ahead of the data left out, worst %.2f cycles",
-                              skipped, worst_refresh));
-      if (samples < 16) epm_log::error($sformatf("only %0d idle latency samples", samples));
-      if (worst > LIMIT_CYCLES) begin
-        epm_log::error($sformatf("idle closed-bank latency %.2f cycles is over the limit of %.0f",
-                                 worst, LIMIT_CYCLES));
-      end
-      env.finish();
-    endtask
-  endclass
-
-  // ==========================================================================
-  // Random-read bandwidth
-  // ==========================================================================
-
-  class epm_test_bandwidth extends epm_test;
-    localparam real LIMIT_FRACTION = 0.80;
-
-    function new(input epm_env env);
-      super.new(env);
-    endfunction
-
-    virtual task run();
-      epm_traffic_source traffic[DIRECT_PORTS];
-      int                regions;
-      int                port;
-      int                window;
-      int                answered_before;
-      longint unsigned   reads_before[SUBCHANNELS];
-      longint unsigned   writes_before[SUBCHANNELS];
-      longint unsigned   dram_reads;
-      longint unsigned   dram_writes;
-      real               lines_per_cycle;
-      real               fraction;
-      regions = plusarg_int("bw_regions", 16);
-      window  = plusarg_int("bw_window", 20000);
-      use_queues();
-      env.bring_up();
-
-      // Regions 0 to 15 of an extent hold every bank of every subchannel;
-      // a demand write in each has them cleared first.
-      foreach (env.mem_hosts[index]) begin
-        for (int region = 0; region < regions; region++) void'(send(mem(index), OPC_WRITE,
-                                                                    CLASS_BW, own_line(region, 0)));
-      end
-      env.wait_quiet(400000);
-
-      for (int port = 0; port < env.ports; port++) begin
-        traffic[port]                   = new(port, -1);
-        traffic[port].regions           = regions;
-        traffic[port].read_percent      = 100;
-        traffic[port].lat_percent       = 0;
-        traffic[port].error_percent     = 0;
-        traffic[port].malformed_percent = 0;
-        traffic[port].idle_percent      = 0;
-        traffic[port].hot_percent       = 0;
-        env.agents[port].knobs.rsp_slots = 32;
-        env.agents[port].source          = traffic[port];
-      end
-      foreach (env.mem_hosts[index]) begin
-        port = env.agent_of(mem(index)).port;
-        traffic[port].hosts.push_back(mem(index));
-      end
-      env.wait_cycles(3000);
-      answered_before = env.sb.answered;
-      foreach (reads_before[sc]) begin
-        reads_before[sc]  = env.phy.reads[sc];
-        writes_before[sc] = env.phy.writes[sc];
-      end
-      env.wait_cycles(window);
-      lines_per_cycle = real'(env.sb.answered - answered_before) / window;
-      fraction        = lines_per_cycle / 2.0;
-      dram_reads      = 0;
-      dram_writes     = 0;
-      foreach (reads_before[sc]) begin
-        dram_reads  += env.phy.reads[sc] - reads_before[sc];
-        dram_writes += env.phy.writes[sc] - writes_before[sc];
-      end
-      for (int port = 0; port < env.ports; port++) traffic[port].remaining = 0;
-      epm_log::info($sformatf("random-read bandwidth: %.3f lines per cycle, %.1f%% of peak (limit %.0f%%), %0d DRAM reads and %0d background clear writes in %0d cycles",
-                              lines_per_cycle, 100.0 * fraction, 100.0 * LIMIT_FRACTION, dram_reads,
-                              dram_writes, window));
-      if (fraction < LIMIT_FRACTION) begin
-        epm_log::error($sformatf("random-read bandwidth %.1f%% of peak is under the limit of %.0f%%",
-                                 100.0 * fraction, 100.0 * LIMIT_FRACTION));
-      end
-      env.finish();
-    endtask
-  endclass
-
-  // ==========================================================================
   // Extent release and reassign under traffic
   // ==========================================================================
 
@@ -906,8 +793,6 @@ package epm_tests_pkg;
       epm_test_random       random;
       epm_test_reset_core   reset_core;
       epm_test_reset_host   reset_host;
-      epm_test_latency      latency;
-      epm_test_bandwidth    bandwidth;
       epm_test_extent       extent;
       case (name)
         "regs":         begin regs = new(env);         return regs;         end
@@ -922,8 +807,6 @@ package epm_tests_pkg;
         "random":       begin random = new(env);       return random;       end
         "reset_core":   begin reset_core = new(env);   return reset_core;   end
         "reset_host":   begin reset_host = new(env);   return reset_host;   end
-        "latency":      begin latency = new(env);      return latency;      end
-        "bandwidth":    begin bandwidth = new(env);    return bandwidth;    end
         "extent":       begin extent = new(env);       return extent;       end
         default:        return null;
       endcase

@@ -149,6 +149,8 @@ package epm_pkg;
   } epm_extcmd_t;
 
   // ---- Decoded request ----
+  // same_line marks a host read of the line of the last write of its host and
+  // class, set as the read enters the ingress pool.
   typedef enum logic [1:0] {
     SRC_HOST  = 2'd0,
     SRC_CLEAR = 2'd1,
@@ -161,17 +163,20 @@ package epm_pkg;
   typedef logic [LANE_W-1:0] epm_lane_t;
 
   typedef struct packed {
-    epm_source_e         source;
-    logic                is_write;
-    epm_class_e          cls;
-    epm_lane_t           lane;
-    epm_host_t           host;
-    epm_tag_t            tag;
-    logic [SC_W-1:0]     sc;
-    epm_dram_addr_t      dram;
-    epm_extent_id_t      extent;
-    logic [REGION_W-1:0] region;
-    logic                uncleared;
+    epm_source_e           source;
+    logic                  is_write;
+    epm_class_e            cls;
+    epm_lane_t             lane;
+    epm_host_t             host;
+    epm_tag_t              tag;
+    logic [SC_W-1:0]       sc;
+    epm_dram_addr_t        dram;
+    epm_extent_id_t        extent;
+    logic [REGION_W-1:0]   region;
+    logic                  uncleared;
+    logic                  same_line;
+    // Host address bits 47:28, for error capture after decode
+    logic [HOST_EXT_W-1:0] haddr_high;
   } epm_dec_req_t;
 
   typedef logic [REGIONS-1:0] epm_clear_map_t;
@@ -340,6 +345,7 @@ package epm_pkg;
     logic [SC_W-1:0]   sc;
     epm_dram_addr_t    dram;
     logic [SYND_W-1:0] syndrome;
+    epm_entry_t        entry;
     epm_host_t         host;
     epm_haddr_t        haddr;
   } epm_err_report_t;
@@ -510,7 +516,12 @@ package epm_pkg;
     logic [ERR_COUNT_W-1:0] ue;
     logic [ERR_COUNT_W-1:0] access;
     logic [ERR_COUNT_W-1:0] malformed;
+    logic [ERR_COUNT_W-1:0] scrub_ce;
+    logic [ERR_COUNT_W-1:0] scrub_ue;
   } epm_err_counts_t;
+
+  // Counter clears, capture re-arm and scrub counter clear
+  localparam int ERR_CLEAR_W = 6;
 
   // Interrupt causes
   localparam int IRQ_W = 7;

@@ -60,6 +60,25 @@ module epm_tracker
 
   localparam int LANE_INDEX_W = $clog2(NLANES);
 
+  // ---- Host line address ----
+  // Bits 21:0 of the host line address are the device line offset within its
+  // extent, so they are rebuilt from the DRAM fields. Bits 41:22 travel with
+  // the request.
+  function automatic epm_haddr_t host_line(epm_dec_req_t req);
+    logic [27:6] offset;
+    logic        unused_bits;
+
+    unused_bits   = ^req;
+    offset[7:6]   = req.dram.col[1:0];
+    offset[9:8]   = req.sc;
+    offset[13:10] = req.dram.col[5:2];
+    offset[15:14] = req.dram.bank ^ req.dram.row[1:0];
+    offset[18:16] = req.dram.bg ^ req.dram.row[4:2];
+    offset[19]    = req.dram.rank;
+    offset[27:20] = req.dram.row[7:0];
+    return {req.haddr_high, offset};
+  endfunction
+
   // ---- Stage B checks ----
   // Host requests are rechecked against the live extent table, and reads are
   // zero filled against the live clear maps, because either can change while a
@@ -69,6 +88,7 @@ module epm_tracker
   logic [1:0] reject;
   logic [1:0] zero_fill;
   logic [1:0] writeback_drop;
+  logic [1:0] scrub_unowned;
   logic [1:0] accept;
 
   for (genvar k = 0; k < 2; k++) begin : g_check
@@ -92,7 +112,13 @@ module epm_tracker
       end
     end
 
-    assign accept[k] = i_adm_valid[k] && !reject[k] && !writeback_drop[k];
+    // A scrub request whose line lost its owner while it waited is served by
+    // zero fill if a read, and dropped if a write-back.
+    assign scrub_unowned[k] = (i_adm_req[k].source == SRC_SCRUB) &&
+        (((state != EXT_ACTIVE) && (state != EXT_CLEARING)) || zero_fill[k]);
+
+    assign accept[k] = i_adm_valid[k] && !reject[k] && !writeback_drop[k] &&
+        !(i_adm_req[k].is_write && scrub_unowned[k]);
   end
 
   // ---- Scrub watch ----
@@ -160,7 +186,8 @@ module epm_tracker
         (i_adm_valid[0] && (int'(i_adm_req[0].sc) == sc) && accept[0]);
     assign part_req[sc] = second ? i_adm_req[1] : i_adm_req[0];
     assign part_data[sc] = second ? i_adm_data[1] : i_adm_data[0];
-    assign part_zero[sc] = second ? zero_fill[1] : zero_fill[0];
+    assign part_zero[sc] = second ? (zero_fill[1] || scrub_unowned[1]) :
+        (zero_fill[0] || scrub_unowned[0]);
 
     epm_tracker_part #(
         .NLANES(NLANES)
@@ -232,8 +259,6 @@ module epm_tracker
         reject_retire_r[k].valid <= reject[k] && !i_adm_req[k].is_write;
         reject_retire_r[k].host <= i_adm_req[k].host;
 
-        // The request no longer carries its host address, so an access error
-        // found here reports the device line instead and a zero host address.
         err_r[k].valid <= reject[k];
         err_r[k].kind <= ERR_ACCESS;
         err_r[k].scrub <= 1'b0;
@@ -241,7 +266,7 @@ module epm_tracker
         err_r[k].dram <= i_adm_req[k].dram;
         err_r[k].syndrome <= '0;
         err_r[k].host <= i_adm_req[k].host;
-        err_r[k].haddr <= '0;
+        err_r[k].haddr <= host_line(i_adm_req[k]);
       end
       clr_admitted_r <= (accept[0] && (i_adm_req[0].source == SRC_CLEAR)) ||
           (accept[1] && (i_adm_req[1].source == SRC_CLEAR));
