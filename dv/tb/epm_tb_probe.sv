@@ -107,19 +107,19 @@ module epm_tb_probe
             !tb_direct.u_dut.u_core.u_qos.req_valid[q]) begin
           int sc;
           int host;
-          sc   = int'(tb_direct.u_dut.u_core.u_qos.head_sc[q]);
+          sc   = int'(tb_direct.u_dut.u_core.u_qos.pres_sc[q]);
           host = q / 2;
           if (!tb_direct.u_dut.u_core.u_qos.pres_valid[q]) begin
             held++;
-          end else if (!tb_direct.u_dut.u_core.u_qos.head_write[q] &&
+          end else if (!tb_direct.u_dut.u_core.u_qos.pres_write[q] &&
                        !(q % 2 ? tb_direct.u_dut.u_core.u_qos.read_ok_lat[sc] :
                                  tb_direct.u_dut.u_core.u_qos.read_ok_bw[sc])) begin
             no_entry++;
-          end else if (tb_direct.u_dut.u_core.u_qos.head_write[q] &&
+          end else if (tb_direct.u_dut.u_core.u_qos.pres_write[q] &&
                        !(q % 2 ? tb_direct.u_dut.u_core.u_qos.write_ok_lat[sc] :
                                  tb_direct.u_dut.u_core.u_qos.write_ok_bw[sc])) begin
             no_entry++;
-          end else if (!tb_direct.u_dut.u_core.u_qos.head_write[q] &&
+          end else if (!tb_direct.u_dut.u_core.u_qos.pres_write[q] &&
                        !tb_direct.u_dut.u_core.u_qos.below_one_r[host]) begin
             no_limit++;
           end else begin
