@@ -15,7 +15,7 @@ switched_latency_ARGS  := +test=latency +verilator+seed+7708 $(TOP_RUN)
 TOP_TESTS += direct_bandwidth
 direct_bandwidth_BUILD := direct
 direct_bandwidth_ARGS  := +test=bandwidth +verilator+seed+8808 $(TOP_RUN)
-# Known failure: random-read bandwidth is far under the 80% target (README)
+# Known failure: reads reach about 16% of peak, under the specification's 80%
 direct_bandwidth_XFAIL := 1
 
 TOP_TESTS += direct_bandwidth_mixed
