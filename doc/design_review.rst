@@ -21,21 +21,27 @@ prefix. A finding whose coverage is incomplete says so.
    ID     Failing case                                 Severity    Fix                                          Covered by
    =====  ===========================================  ==========  ===========================================  ==========================================
    DR-01  Write, read, write to one line: the second   Hang        The write-after-read vector records only     ``tracker`` (the sequence directly),
-          write waits for a forwarded read that never              reads that will issue a RD, and a bit        ``direct_same_line``
+          write waits for a forwarded read that never              reads that will issue a RD, and a bit        ``direct_same_line``, ``direct_model_t3``
           issues                                                   clears when the read's entry is freed
-   DR-02  A scrub write-back lands after the clear's   Data leak   Any write to the line admitted after the     ``tracker`` (write-back drop). No
-          zero write of a reassigned extent                        scrub read drops the write-back, and scrub   top-level test yet
-                                                                   entries carry the drain epoch
+   DR-02  A scrub write-back lands after the clear's   Data leak   Any write to the line admitted after the     ``tracker`` (write-back drop).
+          zero write of a reassigned extent                        scrub read drops the write-back, and scrub   ``direct_model_t5`` and
+                                                                   entries carry the drain epoch                ``direct_model_e2`` are listed known
+                                                                                                                failures, because no scrub read reaches
+                                                                                                                the PHY
    DR-03  A write to an uncleared region blocks other  Hang        Queues per host and class, a one-entry hold  ``qos`` (held writes, demand clear,
           hosts and can starve the clear                           per host and class, demand clear above the   minimum clear rate), ``decode_extent``
                                                                    bandwidth class, minimum clear rate          (demanded region first)
-   DR-04  A host that takes no responses holds every   Cross-host  Per-port response buffers, read entries      ``host_port_switched`` (a host without
-          read entry                                   hang        freed when the line moves there, response    response credits does not block
-                                                                   credits per host                             another). No top-level test yet
+   DR-04  A host that takes no responses holds every   Cross-host  Per-port response buffers, read entries      ``host_port_switched``,
+          read entry                                   hang        freed when the line moves there, response    ``direct_model_e3``,
+                                                                   credits per host                             ``direct_release_stalled``
    DR-05  An urgent refresh loses to latency reads     Protocol    Urgent one credit before the limit, blocks   ``sched`` (refresh deadlines checked by
-          without bound                                            every ACT to its banks, never cancelled      the DDR5 model with latency reads)
-   DR-06  A write below the low watermark waits        Hang        Write age cap, and writes drain while a      ``sched`` (forced drain and age cap)
-          forever under read load                                  release is pending
+          without bound                                            every ACT to its banks, never cancelled      the DDR5 model with latency reads).
+                                                                                                                ``direct_corner_refresh_lat_wait`` is a
+                                                                                                                listed known failure
+   DR-06  A write below the low watermark waits        Hang        Write age cap, and writes drain while a      ``sched`` (forced drain and age cap).
+          forever under read load                                  release is pending                           ``direct_corner_sched_age`` and
+                                                                                                                ``direct_corner_sched_drain`` are listed
+                                                                                                                known failures
    DR-07  In the switched build one host stalls or     Isolation   Request credits per host and class,          ``host_port_switched``, ``qos_switched``
           starves all 16                                           response credits per host
    DR-08  Forced all-bank refresh behind tRAS and tWR  Target      The same-bank window follows the current     ``sched`` (same-bank mode with the
@@ -45,23 +51,28 @@ prefix. A finding whose coverage is incomplete says so.
    DR-09  Reset of one clock domain corrupts the       Data        Flush request and acknowledge on every       ``common_cdc_fifo``, ``host_port_direct``,
           crossings                                    corruption  crossing, port closed until the acknowledge  ``host_port_switched``,
                                                                    and until old entries are gone, generation   ``direct_reset_core``,
-                                                                   bit per tracker entry                        ``direct_reset_host``
-   DR-10  Release then Add without the clear flag      Data leak   A released extent is dirty, and an Add of a  ``decode_extent``, ``direct_extent``
-          hands over old data                                      dirty extent clears it
-   DR-11  Scrubber and host read one uncorrectable     Minor       The specification states that counters       ``scrub`` (counter and capture rules).
-          line and it is counted twice                             count detections and the capture keeps the   No top-level test of the collision yet
+                                                                   bit per tracker entry                        ``direct_reset_host``,
+                                                                                                                ``direct_corner_reset_each``,
+                                                                                                                ``direct_corner_reset_extent_host``
+   DR-10  Release then Add without the clear flag      Data leak   A released extent is dirty, and an Add of a  ``decode_extent``, ``direct_extent``,
+          hands over old data                                      dirty extent clears it                       ``direct_model_e6``
+   DR-11  Scrubber and host read one uncorrectable     Minor       The specification states that counters       ``scrub`` (counter and capture rules),
+          line and it is counted twice                             count detections and the capture keeps the   ``direct_scrub_collide``
                                                                    first report
    DR-12  The idle closed-bank read took 22 to 25      Target      Checks in parallel with decode stage 1,      ``direct_latency``
           cycles                                       miss        readiness computed at admission, straight
                                                                    path from the ECC stage into an empty FIFO
-   DR-13  Refresh alone broke both tail limits         Target      A latency read cancels a scheduled, non-     ``sched`` (latency reads never wait
-                                                       miss        urgent refresh, and a read that waited gets  behind a non-urgent refresh). The
-                                                                   the first ACT its bank allows                latency-class target test is not built
+   DR-13  Refresh alone broke both tail limits         Target      A latency read cancels a scheduled, non-     ``sched`` (latency reads never wait behind
+                                                       miss        urgent refresh, and a read that waited gets  a non-urgent refresh).
+                                                                   the first ACT its bank allows                ``direct_corner_refresh_lat_wait`` is a
+                                                                                                                listed known failure: a latency read waits
+                                                                                                                about 3,500 cycles for a non-urgent REFsb
    DR-14  One-cycle admission could not close at       Timing      Two admission stages on registered queue     ``qos`` (idle path latency). Timing of
           600 MHz                                                  head summaries, stage A skipped when empty   stage B is not yet closed, see README
-   DR-15  Selection masked in-flight picks one cycle   Protocol    Pick history that masks banks and moves      ``sched`` and every top-level test (the
-          short                                                    earliest slots, four cycles deep (section    DDR5 model fails on any violation)
-                                                                   3)
+   DR-15  Selection masked in-flight picks one cycle   Protocol    Pick history that masks banks and moves      ``sched``, ``direct_corner_history_faw``,
+          short                                                    earliest slots, four cycles deep (section    ``direct_corner_history_edge_15`` to
+                                                                   3)                                           ``_17`` and every top-level test (the DDR5
+                                                                                                                model fails on any violation)
    DR-16  One histogram RAM could not count 1.6        Wrong       One histogram RAM per lane                   ``regs_direct``, ``regs_switched``
           reads a cycle                                telemetry
    =====  ===========================================  ==========  ===========================================  ==========================================
@@ -86,14 +97,15 @@ Each was checked against the design as built.
    R2-3   Same-bank refresh at half the DDR5 rate      Data loss   Fixed. In same-bank mode the interval is     ``ddr5_model`` (deadline per bank index),
                                                                    programmed with tREFI2 (4,680 clocks) and    ``sched``
                                                                    the device model checks each bank index
-   R2-4   After a core reset a new owner reads the     Data leak   Fixed. A core reset leaves every extent      ``decode_extent``, ``direct_reset_core``
-          previous owner's data                                    Free and dirty
+   R2-4   After a core reset a new owner reads the     Data leak   Fixed. A core reset leaves every extent      ``decode_extent``, ``direct_reset_core``,
+          previous owner's data                                    Free and dirty                               ``direct_corner_reset_extent_core``
    R2-5   Two port resets close together let an old    Data        Fixed. The port stays closed until no        ``tracker`` (old-generation drop and busy
-          read answer a new request                    corruption  tracker entry of the old generation is left  flag). No top-level double-reset test
-                                                                                                                yet
-   R2-6   A write to an uncleared region delays a      Target      Fixed. The write is parked while its region  ``qos`` (held writes: reads passing a
-          latency-class read of the same host by over  miss        is cleared, reads of other lines pass it,    park, a read of the parked line kept
-          500 cycles                                               and a read of its line waits and takes its   behind it). No top-level test yet
+          read answer a new request                    corruption  tracker entry of the old generation is left  flag), ``direct_corner_reset_twice``.
+                                                                                                                ``switched_corner_reset_twice`` is listed
+                                                                                                                but was not run
+   R2-6   A write to an uncleared region delays a      Target      Fixed. The write is parked while its region  ``direct_held_write_lat``. Listed in the
+          latency-class read of the same host by over  miss        is cleared, reads of other lines pass it,    README known issues
+          500 cycles                                               and a read of its line waits and takes its
                                                                    data
    =====  ===========================================  ==========  ===========================================  ==========================================
 
@@ -137,10 +149,10 @@ tests are top-level tests of the direct build.
           models reserve the slot when a Reassign is               fifth one, and the design answers OK
           accepted, so whether the command ends OK or
           BUSY is not defined
-   R3-3   The extent model still has one clear         Unchecked   None in the design. The extent model needs   No model run covers it
-          engine (its invariant allows one Clearing                two slots and the Release of a Clearing
-          extent) and accepts Release and Reassign                 extent before it covers the change
-          only for an Active extent, so neither the
+   R3-3   The extent model still has one clear         Unchecked   None in the design. The extent model needs   No model run covers it.
+          engine (its invariant allows one Clearing                two slots and the Release of a Clearing      ``direct_corner_release_held`` and
+          extent) and accepts Release and Reassign                 extent before it covers the change           ``direct_corner_clear_slots`` cover the
+          only for an Active extent, so neither the                                                             cases by simulation
           four slots nor the stopped clear of a
           Release is model checked
    R3-4   A row-hit read stream to one bank. The       Bandwidth   The claim is removed from this document.     ``direct_corner_history_row_hit``
