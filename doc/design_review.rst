@@ -53,6 +53,7 @@ prefix. A finding whose coverage is incomplete says so.
                                                                    and until old entries are gone, generation   ``direct_reset_core``,
                                                                    bit per tracker entry                        ``direct_reset_host``,
                                                                                                                 ``direct_corner_reset_each``,
+                                                                                                                ``switched_corner_reset_each``,
                                                                                                                 ``direct_corner_reset_extent_host``
    DR-10  Release then Add without the clear flag      Data leak   A released extent is dirty, and an Add of a  ``decode_extent``, ``direct_extent``,
           hands over old data                                      dirty extent clears it                       ``direct_model_e6``
@@ -100,9 +101,9 @@ Each was checked against the design as built.
    R2-4   After a core reset a new owner reads the     Data leak   Fixed. A core reset leaves every extent      ``decode_extent``, ``direct_reset_core``,
           previous owner's data                                    Free and dirty                               ``direct_corner_reset_extent_core``
    R2-5   Two port resets close together let an old    Data        Fixed. The port stays closed until no        ``tracker`` (old-generation drop and busy
-          read answer a new request                    corruption  tracker entry of the old generation is left  flag), ``direct_corner_reset_twice``.
-                                                                                                                ``switched_corner_reset_twice`` is listed
-                                                                                                                but was not run
+          read answer a new request                    corruption  tracker entry of the old generation is left  flag), ``direct_corner_reset_twice``,
+                                                                                                                ``switched_corner_reset_twice``
+
    R2-6   A write to an uncleared region delays a      Target      Fixed. The write is parked while its region  ``direct_held_write_lat``. Listed in the
           latency-class read of the same host by over  miss        is cleared, reads of other lines pass it,    README known issues
           500 cycles                                               and a read of its line waits and takes its
