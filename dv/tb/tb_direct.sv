@@ -132,4 +132,6 @@ module tb_direct;
     start_test(1'b0, lanes);
   end
 
+`include "epm_tb_start.svh"
+
 endmodule

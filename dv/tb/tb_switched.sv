@@ -122,4 +122,6 @@ module tb_switched;
     start_test(1'b1, lanes);
   end
 
+`include "epm_tb_start.svh"
+
 endmodule
