@@ -82,6 +82,9 @@ module epm_sched
   epm_cand_t                                   wr_row_cand;
   logic          [   BANKS-1:0]                bank_hit_r;
   logic                                        col_last;
+  logic                                        act_seen;
+  logic          [BANK_ID_W-1:0]               act_bank;
+  logic          [    ROW_W-1:0]               act_row;
 
   // ---- Bank holds ----
   logic          [   BANKS-1:0]                bank_hold;
@@ -91,6 +94,36 @@ module epm_sched
   epm_bank_ref_t [NEAR_COL-1:0]                near_col;
 
   assign near_col = {last_row, last_close};
+
+  // ---- Bank views ----
+  // The queues read a few bits per bank from the ready vector, and the slots
+  // of their picked banks one cycle later. A new entry reads its bank here.
+  epm_view_vec_t        view;
+  epm_slots_vec_t       slots_r;
+  epm_bank_view_t       alloc_view;
+  logic                 alloc_hit;
+  logic [BANK_ID_W-1:0] alloc_bank;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_view
+    assign view[b].rd_ok    = i_bank[b].rd_ok && !bank_hold[b];
+    assign view[b].wr_ok    = i_bank[b].wr_ok && !bank_hold[b];
+    assign view[b].act_ok   = i_bank[b].act_ok && !bank_hold[b];
+    assign view[b].pre_ok   = i_bank[b].open && i_bank[b].pre_ok && !bank_hold[b];
+    assign view[b].pre_free = !bank_hit_r[b];
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < BANKS; b++) begin
+      slots_r[b].rd_slot  <= i_bank[b].rd_slot;
+      slots_r[b].wr_slot  <= i_bank[b].wr_slot;
+      slots_r[b].act_slot <= i_bank[b].act_slot;
+      slots_r[b].pre_slot <= i_bank[b].pre_slot;
+    end
+  end
+
+  assign alloc_bank = {i_alloc.dram.rank, i_alloc.dram.bg, i_alloc.dram.bank};
+  assign alloc_view = view[alloc_bank];
+  assign alloc_hit  = i_bank[alloc_bank].open && (i_bank[alloc_bank].row == i_alloc.dram.row);
 
   epm_sched_queue #(
       .IS_WRITE(1'b0)
@@ -102,9 +135,14 @@ module epm_sched
       .i_alloc        (i_alloc),
       .i_issue        (o_col_issue),
       .i_blocked      ('0),
+      .i_view         (view),
+      .i_alloc_view   (alloc_view),
+      .i_alloc_hit    (alloc_hit),
+      .i_act_seen     (act_seen),
+      .i_act_bank     (act_bank),
+      .i_act_row      (act_row),
+      .i_slots        (slots_r),
       .i_bank         (i_bank),
-      .i_bank_hit     (bank_hit_r),
-      .i_hold         (bank_hold),
       .i_near_row     (near_row),
       .i_near_col     (near_col),
       .i_ref_req      (i_ref_req),
@@ -128,9 +166,14 @@ module epm_sched
       .i_alloc        (i_alloc),
       .i_issue        (o_col_issue),
       .i_blocked      (i_wr_blocked),
+      .i_view         (view),
+      .i_alloc_view   (alloc_view),
+      .i_alloc_hit    (alloc_hit),
+      .i_act_seen     (act_seen),
+      .i_act_bank     (act_bank),
+      .i_act_row      (act_row),
+      .i_slots        (slots_r),
       .i_bank         (i_bank),
-      .i_bank_hit     (bank_hit_r),
-      .i_hold         (bank_hold),
       .i_near_row     (near_row),
       .i_near_col     (near_col),
       .i_ref_req      (i_ref_req),
@@ -151,15 +194,13 @@ module epm_sched
     if (!i_rst_n) begin
       bank_hit_r <= '0;
     end else begin
-      for (int b = 0; b < BANKS; b++) begin
-        logic any;
-        any = 1'b0;
-        for (int e = 0; e < N; e++) begin
-          if (rd_valid[e] && rd_hit[e] && (rd_bank_id[e] == BANK_ID_W'(b))) any = 1'b1;
-          if (wr_valid[e] && wr_hit[e] && (wr_bank_id[e] == BANK_ID_W'(b))) any = 1'b1;
-        end
-        bank_hit_r[b] <= any;
+      logic [BANKS-1:0] any;
+      any = '0;
+      for (int e = 0; e < N; e++) begin
+        any = any | ((rd_valid[e] && rd_hit[e]) ? (BANKS'(1) << rd_bank_id[e]) : '0);
+        any = any | ((wr_valid[e] && wr_hit[e]) ? (BANKS'(1) << wr_bank_id[e]) : '0);
       end
+      bank_hit_r <= any;
     end
   end
 
@@ -231,7 +272,6 @@ module epm_sched
 
   // ---- Page close ----
   logic      [    BANKS-1:0] close_rdy_r;
-  logic      [          1:0] close_slot_r[BANKS];
   logic      [    BANKS-1:0] close_req;
   /* verilator lint_off UNUSEDSIGNAL */
   logic      [    BANKS-1:0] close_grant;
@@ -248,10 +288,6 @@ module epm_sched
         close_rdy_r[b] <= i_bank[b].open && i_bank[b].page_expired && i_bank[b].pre_ok;
       end
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int b = 0; b < BANKS; b++) close_slot_r[b] <= i_bank[b].pre_slot;
   end
 
   always_comb begin
@@ -275,7 +311,7 @@ module epm_sched
   always_comb begin
     page_nxt          = '0;
     page_nxt.valid    = close_found;
-    page_nxt.slot     = {1'b0, close_slot_r[close_index]};
+    page_nxt.slot     = {1'b0, slots_r[close_index].pre_slot};
     page_nxt.cmd.cmd  = CMD_PRE;
     page_nxt.cmd.rank = close_index[BANK_ID_W-1];
     page_nxt.cmd.bg   = close_index[BANK_W+:BG_W];
@@ -338,7 +374,10 @@ module epm_sched
       .o_col_last     (col_last),
       .o_hold         (bank_hold),
       .o_last_row     (last_row),
-      .o_last_close   (last_close)
+      .o_last_close   (last_close),
+      .o_act_seen     (act_seen),
+      .o_act_bank     (act_bank),
+      .o_act_row      (act_row)
   );
 
   // The page settings in the bundle are used by the timing tracker.

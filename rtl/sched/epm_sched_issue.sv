@@ -38,7 +38,12 @@ module epm_sched_issue
     // Banks whose state the readiness has not caught up with
     output logic          [BANKS-1:0] o_hold,
     output epm_bank_ref_t             o_last_row,
-    output epm_bank_ref_t             o_last_close
+    output epm_bank_ref_t             o_last_close,
+
+    // Row that the ready vector shows open for the first time this cycle
+    output logic                 o_act_seen,
+    output logic [BANK_ID_W-1:0] o_act_bank,
+    output logic [    ROW_W-1:0] o_act_row
 );
 
   localparam int ROW_CANDS = 5;
@@ -49,8 +54,9 @@ module epm_sched_issue
   localparam int LAT_ROW = 4;
 
   // ---- Pick history ----
-  // Entry 0 holds the commands of the last cycle. The tables are a cycle
-  // behind the timing set, which only changes while the channel is idle.
+  // Entry 0 holds the commands of the last cycle. The need tables are a
+  // cycle behind the timing set, which only changes while the channel is
+  // idle.
   epm_sched_cmd_t [HISTORY-1:0] col_hist_r;
   epm_sched_cmd_t [HISTORY-1:0] row_hist_r;
   epm_col_gaps_t                gaps_r;
@@ -75,15 +81,37 @@ module epm_sched_issue
 
   assign o_col_last = col_hist_r[0].valid;
 
+  // The ACT of three cycles back shows in the ready vector of this cycle.
+  assign o_act_seen = row_hist_r[2].valid && (row_hist_r[2].cmd.cmd == CMD_ACT);
+  assign o_act_bank = {row_hist_r[2].cmd.rank, row_hist_r[2].cmd.bg, row_hist_r[2].cmd.bank};
+  assign o_act_row  = row_hist_r[2].cmd.row;
+
+  // The picks two to HISTORY cycles back are folded into a table one cycle
+  // ahead, so the final stage compares with the last cycle's picks only.
+  epm_hist_tab_t tab_nxt;
+  epm_hist_tab_t tab_r;
+
+  always_comb begin
+    tab_nxt = '0;
+    for (int back = 0; back < HISTORY - 1; back++) begin
+      tab_nxt = epm_hist_add(tab_nxt, col_hist_r[back], back + 2, col_needs_r, act_needs_r);
+      tab_nxt = epm_hist_add(tab_nxt, row_hist_r[back], back + 2, col_needs_r, act_needs_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tab_r <= '0;
+    end else begin
+      tab_r <= tab_nxt;
+    end
+  end
+
   function automatic epm_need_t history_need(input epm_phy_cmd_t cmd, input epm_need_t need);
     epm_need_mask_t mask;
-    mask = epm_need_mask(need);
-    for (int back = 0; back < HISTORY; back++) begin
-      mask = mask | epm_need_mask(
-          epm_history_need(cmd, col_hist_r[back], back + 1, col_needs_r, act_needs_r));
-      mask = mask | epm_need_mask(
-          epm_history_need(cmd, row_hist_r[back], back + 1, col_needs_r, act_needs_r));
-    end
+    mask = epm_need_mask(need) | epm_hist_lookup(tab_r, cmd) |
+        epm_need_mask(epm_history_need(cmd, col_hist_r[0], 1, col_needs_r, act_needs_r)) |
+        epm_need_mask(epm_history_need(cmd, row_hist_r[0], 1, col_needs_r, act_needs_r));
     return epm_mask_need(mask);
   endfunction
 
@@ -423,6 +451,37 @@ module epm_sched_issue
   a_ref_dropped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ref_done |=> !i_ref_req.valid)
   else $error("epm_sched_issue: refresh still requested after it issued");
+
+  // The table and the last cycle's picks give the need that a compare with
+  // every cycle of the history gives.
+  function automatic epm_need_t full_need(input epm_phy_cmd_t cmd, input epm_need_t need);
+    epm_need_mask_t mask;
+    mask = epm_need_mask(need);
+    for (int back = 0; back < HISTORY; back++) begin
+      mask = mask | epm_need_mask(
+          epm_history_need(cmd, col_hist_r[back], back + 1, col_needs_r, act_needs_r));
+      mask = mask | epm_need_mask(
+          epm_history_need(cmd, row_hist_r[back], back + 1, col_needs_r, act_needs_r));
+    end
+    return epm_mask_need(mask);
+  endfunction
+
+  logic table_ok;
+
+  always_comb begin
+    table_ok = (rd_need == full_need(i_rd_col.cmd, i_rd_col.slot)) &&
+        (wr_need == full_need(i_wr_col.cmd, i_wr_col.slot));
+    for (int c = 0; c < ROW_CANDS; c++) begin
+      if (history_need(row_cmd[c], row_base[c]) != full_need(row_cmd[c], row_base[c])) begin
+        table_ok = 1'b0;
+      end
+    end
+  end
+
+  a_table_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $stable(col_needs_r) && $stable(act_needs_r) |-> table_ok)
+  else $error("epm_sched_issue: history table differs from the full history compare");
 
   a_one_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_ref_done && o_fw_done))

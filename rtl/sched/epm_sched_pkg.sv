@@ -67,6 +67,28 @@ package epm_sched_pkg;
     logic         aged;
   } epm_cand_t;
 
+  // Readiness bits of one bank as the queue entries see them. Every bit
+  // already excludes held banks.
+  typedef struct packed {
+    logic rd_ok;
+    logic wr_ok;
+    logic act_ok;
+    logic pre_ok;
+    logic pre_free;
+  } epm_bank_view_t;
+
+  typedef epm_bank_view_t [BANKS-1:0] epm_view_vec_t;
+
+  // Earliest slots of one bank, looked up for the picked entries only
+  typedef struct packed {
+    logic [1:0] rd_slot;
+    logic [1:0] wr_slot;
+    logic [1:0] act_slot;
+    logic [1:0] pre_slot;
+  } epm_bank_slots_t;
+
+  typedef epm_bank_slots_t [BANKS-1:0] epm_slots_vec_t;
+
   // Bank of a recent or pending command that holds other picks off
   typedef struct packed {
     logic                 valid;
@@ -330,6 +352,94 @@ package epm_sched_pkg;
     if (same_bank) return NOT_THIS_CYCLE;
     if ((x.cmd == CMD_ACT) && (y.cmd.cmd == CMD_ACT)) return act_needs[same_bg][y.slot][distance-1];
     return '0;
+  endfunction
+
+
+  // ---- History table ----
+  // The picks of the cycles two to HISTORY back, folded by bank, bank group,
+  // bank index and rank, so that the final stage reads one entry per
+  // candidate and compares with the last cycle's picks only.
+  typedef struct packed {
+    epm_need_mask_t [1:0][RANKS-1:0][BANK_GROUPS-1:0] col;
+    epm_need_mask_t [RANKS-1:0][BANK_GROUPS-1:0]      act;
+    logic [BANKS-1:0]                                 bank_close;
+    logic [BANKS-1:0]                                 bank_any;
+    logic [RANKS-1:0]                                 rank_wide;
+    logic [RANKS-1:0]                                 rank_any;
+    logic [RANKS-1:0]                                 rank_index;
+    logic [RANKS-1:0][BANKS_PER_BG-1:0]               index_cmd;
+    logic [RANKS-1:0][BANKS_PER_BG-1:0]               index_any;
+  } epm_hist_tab_t;
+
+  // Adds command y, issued distance cycles before the table is read
+  function automatic epm_hist_tab_t epm_hist_add(
+      input epm_hist_tab_t tab, input epm_sched_cmd_t y, input int distance,
+      input epm_col_needs_t col_needs, input epm_act_needs_t act_needs);
+    epm_hist_tab_t        result;
+    logic [BANK_ID_W-1:0] bank_id;
+    logic [1:0]           relation;
+    result  = tab;
+    bank_id = {y.cmd.rank, y.cmd.bg, y.cmd.bank};
+    if (!y.valid) return result;
+    result.rank_any[y.cmd.rank] = 1'b1;
+
+    if (epm_is_col(y.cmd.cmd)) begin
+      for (int second = 0; second < 2; second++) begin
+        for (int r = 0; r < RANKS; r++) begin
+          for (int g = 0; g < BANK_GROUPS; g++) begin
+            if (y.cmd.rank != 1'(r)) relation = 2'(REL_OTHER_RANK);
+            else if (y.cmd.bg == BG_W'(g)) relation = 2'(REL_SAME_BG);
+            else relation = 2'(REL_OTHER_BG);
+            result.col[second][r][g] = result.col[second][r][g] | epm_need_mask(
+                col_needs[y.cmd.cmd==CMD_WR][second][relation][y.slot][distance-1]);
+          end
+        end
+      end
+      if (y.cmd.ap) result.bank_close[bank_id] = 1'b1;
+      result.bank_any[bank_id] = 1'b1;
+      result.index_any[y.cmd.rank][y.cmd.bank] = 1'b1;
+    end else if (epm_is_index(y.cmd.cmd)) begin
+      result.rank_index[y.cmd.rank] = 1'b1;
+      result.index_cmd[y.cmd.rank][y.cmd.bank] = 1'b1;
+      result.index_any[y.cmd.rank][y.cmd.bank] = 1'b1;
+    end else if (epm_is_wide(y.cmd.cmd)) begin
+      result.rank_wide[y.cmd.rank] = 1'b1;
+    end else begin
+      result.bank_close[bank_id] = 1'b1;
+      result.bank_any[bank_id] = 1'b1;
+      result.index_any[y.cmd.rank][y.cmd.bank] = 1'b1;
+      if (y.cmd.cmd == CMD_ACT) begin
+        for (int g = 0; g < BANK_GROUPS; g++) begin
+          result.act[y.cmd.rank][g] = result.act[y.cmd.rank][g] |
+              epm_need_mask(act_needs[y.cmd.bg==BG_W'(g)][y.slot][distance-1]);
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  // Slots that the table rules out for command x
+  function automatic epm_need_mask_t epm_hist_lookup(input epm_hist_tab_t tab,
+                                                     input epm_phy_cmd_t x);
+    logic [BANK_ID_W-1:0] bank_id;
+    logic                 blocked;
+    epm_need_mask_t       mask;
+    bank_id = {x.rank, x.bg, x.bank};
+    mask    = '0;
+    if (epm_is_col(x.cmd)) begin
+      blocked = tab.bank_close[bank_id] || tab.rank_wide[x.rank] || tab.index_cmd[x.rank][x.bank];
+      mask    = tab.col[x.cmd==CMD_WR][x.rank][x.bg];
+    end else if (epm_is_index(x.cmd)) begin
+      blocked = tab.rank_wide[x.rank] || tab.rank_index[x.rank] || tab.index_any[x.rank][x.bank];
+    end else if (epm_is_wide(x.cmd)) begin
+      blocked = tab.rank_any[x.rank];
+    end else if (x.cmd == CMD_ACT) begin
+      blocked = tab.bank_any[bank_id] || tab.rank_wide[x.rank] || tab.rank_index[x.rank];
+      mask    = tab.act[x.rank][x.bg];
+    end else begin
+      blocked = tab.bank_any[bank_id] || tab.rank_wide[x.rank] || tab.index_cmd[x.rank][x.bank];
+    end
+    return blocked ? '1 : mask;
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */

@@ -19,9 +19,17 @@ module epm_sched_queue
     input logic             [PART_ENTRIES-1:0] i_blocked,
 
     // Readiness inputs
+    input epm_view_vec_t                i_view,
+    input epm_bank_view_t               i_alloc_view,
+    input logic                         i_alloc_hit,
+    input logic                         i_act_seen,
+    input logic          [BANK_ID_W-1:0] i_act_bank,
+    input logic          [    ROW_W-1:0] i_act_row,
+    input epm_slots_vec_t               i_slots,
+    // Full bank state, read by the hit assertion only
+    /* verilator lint_off UNUSEDSIGNAL */
     input epm_bank_vec_t                i_bank,
-    input logic          [   BANKS-1:0] i_bank_hit,
-    input logic          [   BANKS-1:0] i_hold,
+    /* verilator lint_on UNUSEDSIGNAL */
     input epm_bank_ref_t [NEAR_ROW-1:0] i_near_row,
     input epm_bank_ref_t [NEAR_COL-1:0] i_near_col,
     input epm_ref_req_t                 i_ref_req,
@@ -87,69 +95,56 @@ module epm_sched_queue
     end
   end
 
+  // ---- Open-row hits ----
+  // Each entry keeps whether the open row of its bank is its own. It is set
+  // from the allocate bundle and again when the ready vector first shows an
+  // ACT to its bank, and it is read together with the bank's open state.
+  logic [N-1:0] track_r;
+  logic [N-1:0] track_now;
+
+  for (genvar e = 0; e < N; e++) begin : g_track
+    logic seen;
+
+    assign seen = i_act_seen && (i_act_bank == entry_r[e].bank_id);
+    assign track_now[e] = seen ? (i_act_row == entry_r[e].row) : track_r[e];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        track_r[e] <= 1'b0;
+      end else begin
+        track_r[e] <= alloc_onehot[e] ? i_alloc_hit : track_now[e];
+      end
+    end
+  end
+
   // ---- Readiness stage ----
   // Each entry looks up its bank for a command two cycles on. A new entry
   // does the same from the allocate bundle, so it can be picked next cycle.
-  // Banks on hold are not ready.
   logic [N-1:0] col_rdy_r;
-  logic [N-1:0] row_rdy_r;
-  logic [N-1:0] act_r;
-  logic [N-1:0] hit_r;
+  logic [N-1:0] act_rdy_r;
+  logic [N-1:0] pre_rdy_r;
+  logic [N-1:0] pre_free_r;
   logic [N-1:0] aged_r;
-  logic [1:0]   col_slot_r[N];
-  logic [1:0]   row_slot_r[N];
   logic [11:0]  stamp_r   [N];
-
-  typedef struct packed {
-    logic       col_rdy;
-    logic       row_rdy;
-    logic       act;
-    logic       hit;
-    logic [1:0] col_slot;
-    logic [1:0] row_slot;
-  } ready_t;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic ready_t lookup(input epm_bank_ready_t bank, input logic [ROW_W-1:0] row,
-                                    input logic hold);
-    ready_t result;
-    result.hit      = bank.open && (bank.row == row);
-    result.col_rdy  = result.hit && (IS_WRITE ? bank.wr_ok : bank.rd_ok) && !hold;
-    result.col_slot = IS_WRITE ? bank.wr_slot : bank.rd_slot;
-    result.act      = !bank.open;
-    result.row_rdy  = (bank.open ? (!result.hit && bank.pre_ok) : bank.act_ok) && !hold;
-    result.row_slot = bank.open ? bank.pre_slot : bank.act_slot;
-    return result;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  ready_t alloc_ready;
-  ready_t entry_ready [N];
-
-  assign alloc_ready = lookup(
-      i_bank[alloc_entry.bank_id], alloc_entry.row, i_hold[alloc_entry.bank_id]
-  );
-
-  for (genvar e = 0; e < N; e++) begin : g_ready
-    assign entry_ready[e] = alloc_onehot[e] ? alloc_ready : lookup(
-        i_bank[entry_r[e].bank_id], entry_r[e].row, i_hold[entry_r[e].bank_id]
-    );
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      col_rdy_r <= '0;
-      row_rdy_r <= '0;
-      act_r     <= '0;
-      hit_r     <= '0;
-      aged_r    <= '0;
+      col_rdy_r  <= '0;
+      act_rdy_r  <= '0;
+      pre_rdy_r  <= '0;
+      pre_free_r <= '0;
+      aged_r     <= '0;
     end else begin
       for (int e = 0; e < N; e++) begin
-        col_rdy_r[e] <= valid_nxt[e] && entry_ready[e].col_rdy;
-        row_rdy_r[e] <= valid_nxt[e] && entry_ready[e].row_rdy;
-        act_r[e] <= entry_ready[e].act;
-        hit_r[e] <= valid_nxt[e] && entry_ready[e].hit;
-        aged_r[e]    <= alloc_onehot[e] ? (i_age_cap == '0) :
+        epm_bank_view_t view;
+        logic           hit;
+        view = alloc_onehot[e] ? i_alloc_view : i_view[entry_r[e].bank_id];
+        hit  = alloc_onehot[e] ? i_alloc_hit : track_now[e];
+        col_rdy_r[e]  <= valid_nxt[e] && hit && (IS_WRITE ? view.wr_ok : view.rd_ok);
+        act_rdy_r[e]  <= valid_nxt[e] && view.act_ok;
+        pre_rdy_r[e]  <= valid_nxt[e] && view.pre_ok && !hit;
+        pre_free_r[e] <= view.pre_free;
+        aged_r[e]     <= alloc_onehot[e] ? (i_age_cap == '0) :
             (valid_nxt[e] && (aged_r[e] || ((i_now - stamp_r[e]) >= i_age_cap)));
       end
     end
@@ -157,8 +152,6 @@ module epm_sched_queue
 
   always_ff @(posedge i_clk) begin
     for (int e = 0; e < N; e++) begin
-      col_slot_r[e] <= entry_ready[e].col_slot;
-      row_slot_r[e] <= entry_ready[e].row_slot;
       if (alloc_onehot[e]) stamp_r[e] <= i_now;
     end
   end
@@ -170,7 +163,7 @@ module epm_sched_queue
   end
 
   assign o_valid = valid_r;
-  assign o_hit   = hit_r;
+  assign o_hit   = track_r;
 
   // ---- Pick masks ----
   // A scheduled refresh holds back bandwidth-class ACTs and every write to
@@ -196,7 +189,7 @@ module epm_sched_queue
         (!i_ref_req.same_bank || (index == i_ref_req.bank));
     assign act_block[e] = target[e] && (IS_WRITE || i_ref_req.urgent || !entry_r[e].lat);
     assign col_block[e] = target[e] && (IS_WRITE || i_ref_req.urgent);
-    assign pre_allow[e] = !i_bank_hit[entry_r[e].bank_id] || entry_r[e].lat || aged_r[e];
+    assign pre_allow[e] = pre_free_r[e] || entry_r[e].lat || aged_r[e];
 
     // Banks of the last cycle's commands and of the final-stage candidates
     for (genvar n = 0; n < NEAR_ROW; n++) begin : g_near_row
@@ -243,7 +236,7 @@ module epm_sched_queue
   logic [N-1:0] row_oldest;
   logic         row_found;
 
-  assign row_req = base & row_rdy_r & ~row_mask & ((act_r & ~act_block) | (~act_r & pre_allow));
+  assign row_req = base & ~row_mask & ((act_rdy_r & ~act_block) | (pre_rdy_r & pre_allow));
   assign row_first = ((row_req & o_lat) != '0) ? (row_req & o_lat) :
       (((row_req & aged_r) != '0) ? (row_req & aged_r) : row_req);
 
@@ -289,14 +282,16 @@ module epm_sched_queue
     for (int e = 0; e < N; e++) begin
       col_entry = col_entry | (col_oldest[e] ? entry_r[e] : '0);
       row_entry = row_entry | (row_oldest[e] ? entry_r[e] : '0);
-      col_slot  = col_slot | (col_oldest[e] ? col_slot_r[e] : '0);
-      row_slot  = row_slot | (row_oldest[e] ? row_slot_r[e] : '0);
       col_aged  = col_aged | (col_oldest[e] && aged_r[e]);
       row_aged  = row_aged | (row_oldest[e] && aged_r[e]);
-      row_act   = row_act | (row_oldest[e] && act_r[e]);
+      row_act   = row_act | (row_oldest[e] && act_rdy_r[e]);
       col_index = col_index | (col_oldest[e] ? ENTRY_W'(e) : '0);
       row_index = row_index | (row_oldest[e] ? ENTRY_W'(e) : '0);
     end
+
+    // Slots of the picked banks, from the same ready vector as the picks
+    col_slot = IS_WRITE ? i_slots[col_entry.bank_id].wr_slot : i_slots[col_entry.bank_id].rd_slot;
+    row_slot = row_act ? i_slots[row_entry.bank_id].act_slot : i_slots[row_entry.bank_id].pre_slot;
 
     col_nxt          = '0;
     col_nxt.valid    = col_found;
@@ -353,6 +348,14 @@ module epm_sched_queue
       row_oldest
   ))
   else $error("epm_sched_queue: first-stage pick not one-hot");
+
+  for (genvar e = 0; e < N; e++) begin : g_check
+    a_hit_tracked :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[e] && i_bank[entry_r[e].bank_id].open |->
+      track_now[e] == (i_bank[entry_r[e].bank_id].row == entry_r[e].row))
+    else $error("epm_sched_queue: tracked row hit differs from the bank state");
+  end
 
   a_cand_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ((col_oldest & ~col_req) == '0) &&
