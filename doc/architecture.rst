@@ -123,15 +123,28 @@ The bank and timing tracker computes, one cycle ahead, which command each bank c
 take and the earliest DRAM-clock slot for it. Selection runs over two cycles and
 picks at most one column command and one row command a cycle. The bank and timing
 tracker registers the commands before it updates its counters, and drives the ready
-vector from registered state only, so the vector lags the picks by four cycles. A
-four-deep history of the scheduler's own picks masks the banks and moves the
-earliest slots that the ready vector does not yet reflect.
+vector from registered state only, so the vector lags the picks by four cycles.
+
+The scheduler covers those four cycles with its own picks. The picks of two to four
+cycles back are folded, one cycle ahead of the final stage, into a table indexed by
+bank, bank group, bank index and rank. The final stage reads one table entry per
+candidate and compares it with the picks of the last cycle only. Banks that took an
+ACT, a PRE or an auto-precharge in the last two cycles are held out of the first
+stage.
+
+Each entry reads four bits of its bank from the ready vector (column ready, ACT
+ready, PRE ready, and PRE allowed with no queued hit), and the slots are read for the
+picked entries only. An entry does not compare its row with the open row. It keeps
+an open-row hit bit, set from the allocate lookup and again when the ready vector
+first shows an ACT to its bank.
 
 Reads go first-ready first-come, with latency-class reads ahead of every other
-request and reads past their age cap ahead of row hits. Writes drain between two
+request and reads past their age cap ahead of row hits. Among the rest, column
+candidates away from the bank groups of the last column commands go first, so that
+tCCD_L, tCCD_L_WR and tWTR_L rarely stall the bus. Writes drain between two
 watermarks, go when no read is ready, and are forced past their own age cap or
-while a release drains. Rows close on an adaptive timer or by auto-precharge when
-no queued entry hits the row.
+while a release drains. Rows close on an
+adaptive timer or by auto-precharge when no queued entry hits the row.
 
 The refresh engine earns credit per rank and issues same-bank refreshes one bank
 index at a time, choosing an index where no latency-class read waits. The firmware

@@ -17,7 +17,9 @@ module tb_epm_sched;
   localparam longint ENTRY_PATIENCE = 4000;
   localparam int RING_BEATS = 4096;
   localparam int RATE_WARMUP = 400;
-  localparam int RATE_WINDOW = 4000;
+  localparam int RATE_WINDOW = 8000;
+  localparam real READ_TARGET = 80.0;
+  localparam real MIX_TARGET = 70.0;
   localparam int MIX_CYCLES = 36000;
   localparam int STORM_CYCLES = 14000;
 
@@ -187,6 +189,16 @@ module tb_epm_sched;
   longint      storm_end;
   int          free_min;
   int          free_max;
+  bit          trickle_mode;
+  bit          order_mode;
+  longint      order_from;
+
+  // Addresses of latency-class reads to allocate next, ahead of the traffic
+  epm_dram_addr_t forced[$];
+
+  // Latency-class waits, allocate to column command
+  bit          lat_on;
+  longint      lat_samples[$];
 
   // PHY stand-in beat plans
   bit          wr_beat        [RING_BEATS];
@@ -207,6 +219,7 @@ module tb_epm_sched;
 
   // Column rate measurement
   longint      rate_cols;
+  longint      rate_writes;
   bit          rate_on;
 
   // Scenario counts, each of which must be seen
@@ -264,7 +277,7 @@ module tb_epm_sched;
       dram.bg   = BG_W'(seq_next % BANK_GROUPS);
       dram.bank = '0;
       dram.row  = ROW_W'(16'h100 + dram.bg);
-      dram.col  = COL_W'($urandom_range(COL_W'('1)));
+      dram.col  = order_mode ? COL_W'(seq_next / BANK_GROUPS) : COL_W'($urandom_range(COL_W'('1)));
       return dram;
     end
     dram.rank = (ranks_used > 1) ? 1'($urandom_range(1)) : 1'b0;
@@ -337,6 +350,17 @@ module tb_epm_sched;
         end
       end
     end
+
+    // First come first served among writes that are all ready
+    if (order_mode && col_cmd.is_write && cycle >= order_from) begin
+      for (int e = 0; e < N; e++) begin
+        if (wr_entry[e].queued && wr_entry[e].seq < entry.seq) begin
+          fail($sformatf("write %0d issued ahead of older ready write %0d", col_cmd.index, e));
+        end
+      end
+    end
+    if (lat_on && entry.lat && !col_cmd.is_write) lat_samples.push_back(cycle - entry.alloc_cycle);
+    if (rate_on && col_cmd.is_write) rate_writes++;
 
     entry.queued  = 1'b0;
     entry.free_at = cycle + longint'($urandom_range(free_max, free_min));
@@ -521,8 +545,35 @@ module tb_epm_sched;
     bit               is_write;
     int               index;
     next = '0;
+    if (forced.size() != 0) begin
+      for (int e = 0; e < N; e++) begin
+        if (!rd_entry[e].held) free_list.push_back(e);
+      end
+      if (free_list.size() == 0) return next;
+      next.valid = 1'b1;
+      next.index = ENTRY_W'(free_list[0]);
+      next.dram  = forced.pop_front();
+      next.cls   = CLASS_LAT;
+      return next;
+    end
     if (int'($urandom_range(99)) >= p_alloc) return next;
-    is_write = !rate_mode && (int'($urandom_range(99)) < p_write);
+    is_write = (!rate_mode || order_mode) && (int'($urandom_range(99)) < p_write);
+
+    // A few writes to the other rank, below the watermark, while reads run
+    // at the full column rate
+    if (rate_mode && trickle_mode && queued_writes() < 6 && $urandom_range(19) == 0) begin
+      for (int e = 0; e < N; e++) begin
+        if (!wr_entry[e].held) free_list.push_back(e);
+      end
+      if (free_list.size() == 0) return next;
+      next.valid    = 1'b1;
+      next.is_write = 1'b1;
+      next.index    = ENTRY_W'(free_list[0]);
+      next.dram     = random_addr();
+      next.dram.rank = 1'b1;
+      next.cls      = CLASS_BW;
+      return next;
+    end
     for (int e = 0; e < N; e++) begin
       if (is_write ? !wr_entry[e].held : !rd_entry[e].held) free_list.push_back(e);
     end
@@ -612,6 +663,13 @@ module tb_epm_sched;
             ));
       end
     end
+  endfunction
+
+  function automatic int queued_writes();
+    int count;
+    count = 0;
+    for (int e = 0; e < N; e++) count += int'(wr_entry[e].queued);
+    return count;
   endfunction
 
   function automatic int queued_count();
@@ -812,9 +870,9 @@ module tb_epm_sched;
     repeat (4) @(posedge clk);
   endtask
 
-  // Printed for reference only. The bandwidth targets are measured on the
-  // whole controller, where entries are held for their data transfer.
-  task automatic measure_mix(input string name, input int write_percent);
+  // Entries are held for their data transfer as the tracker holds them.
+  // The top-level tests measure the same targets on the whole controller.
+  task automatic measure_mix(input string name, input int write_percent, output real percent);
     real rate;
     rows_per_bank = 64;
     cols_used     = 64;
@@ -829,8 +887,9 @@ module tb_epm_sched;
     repeat (RATE_WINDOW) @(posedge clk);
     rate_on = 1'b0;
     rate    = real'(rate_cols) / real'(RATE_WINDOW);
+    percent = 200.0 * rate;
     $display("column rate on %s: %0d in %0d cycles, %.3f a cycle, %.1f%% of peak", name, rate_cols,
-             RATE_WINDOW, rate, 200.0 * rate);
+             RATE_WINDOW, rate, percent);
     drain_traffic();
     rows_per_bank = 4;
     cols_used     = 8;
@@ -859,12 +918,175 @@ module tb_epm_sched;
     free_max  = 60;
   endtask
 
+  // Writes to eight bank groups, every one a row hit once the rows are open,
+  // must issue oldest first.
+  task automatic write_order();
+    rate_mode  = 1'b1;
+    order_mode = 1'b1;
+    p_alloc    = 100;
+    p_write    = 100;
+    free_min   = 2;
+    free_max   = 4;
+    order_from = cycle + 300;
+    rate_on    = 1'b1;
+    rate_cols  = 0;
+    repeat (2000) @(posedge clk);
+    rate_on = 1'b0;
+    $display("write order: %0d writes issued oldest first", rate_cols);
+    if (rate_cols < 800) fail("writes to open rows did not run at the column rate");
+    drain_traffic();
+    order_mode = 1'b0;
+    rate_mode  = 1'b0;
+    free_min   = 8;
+    free_max   = 60;
+  endtask
+
+  // Reads at the full column rate leave no cycle for a write below the
+  // watermark and its age cap, whatever the write queue offers.
+  task automatic write_trickle();
+    @(posedge clk);
+    sched_cfg.wr_age_cap <= 12'hFFF;
+    rate_mode    = 1'b1;
+    trickle_mode = 1'b1;
+    p_alloc      = 100;
+    free_min     = 2;
+    free_max     = 4;
+    repeat (RATE_WARMUP) @(posedge clk);
+    rate_cols   = 0;
+    rate_writes = 0;
+    rate_on     = 1'b1;
+    repeat (800) @(posedge clk);
+    rate_on = 1'b0;
+    $display("write trickle: %0d reads and %0d writes in 800 cycles, %0d writes queued",
+             rate_cols - rate_writes, rate_writes, queued_writes());
+    if (queued_writes() == 0) fail("no write queued during the trickle");
+    if (rate_writes != 0) fail("a write went while reads were ready every cycle");
+    if (rate_cols < 399) fail("reads did not run at the column rate beside queued writes");
+    trickle_mode = 1'b0;
+    drain_traffic();
+    rate_mode = 1'b0;
+    free_min  = 8;
+    free_max  = 60;
+    @(posedge clk);
+    sched_cfg.wr_age_cap <= RST_WR_AGE_CAP;
+  endtask
+
+  // Timing sets whose same-group gaps end at the edge of the pick history
+  // (four core cycles, 16 DRAM clocks) and on either side of it. Each set is
+  // written with the channel idle, and traffic starts in the same cycle.
+  task automatic history_edge();
+    ranks_used    = 1;
+    rows_per_bank = 2;
+    cols_used     = 64;
+    for (int gap = 11; gap <= 21; gap++) begin
+      drain_traffic();
+      repeat (200) @(posedge clk);
+      timing            <= ref_timing();
+      timing.t_ccd_l    <= 8'(gap);
+      timing.t_ccd_l_wr <= 8'(gap + 4);
+      timing.t_rrd_l    <= 8'(gap);
+      timing.t_rrd_s    <= 8'(gap - 3);
+      timing.t_faw      <= 8'(4 * gap);
+      timing.t_wtr_l    <= 8'(gap - 8);
+      timing.t_rtw      <= 8'(gap + 2);
+      timing.t_rtrs     <= 8'(gap % 4);
+      p_alloc = 100;
+      p_write = (gap % 2 == 0) ? 30 : 60;
+      p_lat   = 5;
+      repeat (700) @(posedge clk);
+    end
+    drain_traffic();
+    repeat (200) @(posedge clk);
+    timing        <= ref_timing();
+    ranks_used    = 2;
+    rows_per_bank = 4;
+    cols_used     = 8;
+    p_lat         = 0;
+    repeat (4) @(posedge clk);
+    $display("history edge: tCCD_L and tRRD_L from 11 to 21 clocks checked by the model");
+  endtask
+
+  // Idle wait of a latency-class read to a closed bank, allocate to RD
+  longint idle_wait;
+
+  task automatic idle_latency();
+    longint worst;
+    epm_dram_addr_t dram;
+    drain_traffic();
+    repeat (200) @(posedge clk);
+    worst = 0;
+    for (int k = 0; k < 8; k++) begin
+      dram      = '0;
+      dram.rank = 1'(k % 2);
+      dram.bg   = BG_W'(k);
+      dram.bank = BANK_W'(k / 2);
+      dram.row  = ROW_W'(17'h1F00 + k);
+      lat_samples.delete();
+      lat_on = 1'b1;
+      forced.push_back(dram);
+      repeat (100) @(posedge clk);
+      lat_on = 1'b0;
+      if (lat_samples.size() != 1) fail("idle latency-class read did not issue");
+      if (lat_samples[0] > worst) worst = lat_samples[0];
+    end
+    idle_wait = worst;
+    $display("latency class, idle: %0d cycles from allocate to RD", idle_wait);
+  endtask
+
+  // Latency-class reads among saturating two-to-one traffic with refresh
+  // running. The bounds are the specification's, over the idle wait.
+  bit latency_missed;
+
+  task automatic loaded_latency(input string name, input bit same_bank, input bit hot,
+                                input int cycles);
+    longint sorted[$];
+    longint p999;
+    longint worst;
+    int     index;
+    set_refresh(1'b0, same_bank);
+    repeat (20) @(posedge clk);
+    set_refresh(1'b1, same_bank);
+    temp_hot      <= hot;
+    rows_per_bank = 64;
+    cols_used     = 64;
+    p_alloc       = 100;
+    p_write       = 33;
+    p_lat         = 15;
+    free_min      = 24;
+    free_max      = 36;
+    repeat (RATE_WARMUP) @(posedge clk);
+    lat_samples.delete();
+    lat_on = 1'b1;
+    repeat (cycles) @(posedge clk);
+    lat_on = 1'b0;
+    sorted = lat_samples;
+    sorted.sort();
+    if (sorted.size() < 1000) fail($sformatf("%0d latency-class samples", sorted.size()));
+    index = (sorted.size() * 999 + 999) / 1000 - 1;
+    p999  = sorted[index] - idle_wait;
+    worst = sorted[sorted.size()-1] - idle_wait;
+    $display("latency class, %s: %0d reads, 99.9th percentile %0d and worst %0d cycles over idle",
+             name, sorted.size(), p999, worst);
+    if (p999 > 80 || worst > 200) begin
+      $display("latency class, %s: over the specification's bounds of 80 and 200 cycles", name);
+      latency_missed = 1'b1;
+    end
+    p_lat = 0;
+    drain_traffic();
+    temp_hot      <= 1'b0;
+    rows_per_bank = 4;
+    cols_used     = 8;
+    free_min      = 8;
+    free_max      = 60;
+  endtask
+
   // ==========================================================================
   // Test
   // ==========================================================================
 
   initial begin
-    int seed;
+    int  seed;
+    real percent;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
 
@@ -904,6 +1126,13 @@ module tb_epm_sched;
     count_lat      = 0;
     count_act      = 0;
     pause_seen     = 1'b0;
+    trickle_mode   = 1'b0;
+    order_mode     = 1'b0;
+    order_from     = 0;
+    lat_on         = 1'b0;
+    rate_writes    = 0;
+    idle_wait      = 0;
+    latency_missed = 1'b0;
     for (int e = 0; e < N; e++) begin
       rd_entry[e] = '{default: 0};
       wr_entry[e] = '{default: 0};
@@ -931,10 +1160,45 @@ module tb_epm_sched;
     rst_n <= 1'b1;
     repeat (4) @(posedge clk);
 
-    // Column rate on row hits, refresh off
+    // Latency class under load, run on its own
+    if ($test$plusargs("latency")) begin
+      idle_latency();
+      loaded_latency("same-bank refresh", 1'b1, 1'b0, 80000);
+      loaded_latency("same-bank refresh, temperature flag", 1'b1, 1'b1, 80000);
+      loaded_latency("all-bank refresh", 1'b0, 1'b0, 80000);
+      loaded_latency("all-bank refresh, temperature flag", 1'b0, 1'b1, 80000);
+      if (u_model.violations() != 0) fail("the DDR5 model flagged a violation");
+      if (latency_missed) fail("latency class over the specification's bounds");
+      $display("TEST PASSED");
+      $finish;
+    end
+
+    // Issue order among ready writes, and writes held while reads are ready
+    write_order();
+    write_trickle();
+
+    // Bandwidth targets with refresh off and with each refresh mode running,
+    // run on their own
+    if ($test$plusargs("bandwidth")) begin
+      measure_mix("random reads, refresh off", 0, percent);
+      measure_mix("two-to-one mix, refresh off", 33, percent);
+      set_refresh(1'b1, 1'b0);
+      measure_mix("random reads, all-bank refresh", 0, percent);
+      measure_mix("two-to-one mix, all-bank refresh", 33, percent);
+      set_refresh(1'b0, 1'b1);
+      repeat (20) @(posedge clk);
+      set_refresh(1'b1, 1'b1);
+      measure_mix("random reads, same-bank refresh", 0, percent);
+      if (percent < READ_TARGET) fail("random reads below the specification's 80%% of peak");
+      measure_mix("two-to-one mix, same-bank refresh", 33, percent);
+      if (percent < MIX_TARGET) fail("two-to-one mix below the specification's 70%% of peak");
+      if (u_model.violations() != 0) fail("the DDR5 model flagged a violation");
+      $display("TEST PASSED");
+      $finish;
+    end
+
+    // Column rate on row hits
     measure_rate();
-    measure_mix("random reads over both ranks", 0);
-    measure_mix("random two-to-one reads and writes", 33);
 
     // Same-bank refresh with mixed traffic, firmware and a latency storm
     set_refresh(1'b1, 1'b1);
@@ -981,6 +1245,7 @@ module tb_epm_sched;
     // Stretched timing, refresh off
     set_refresh(1'b0, 1'b0);
     stretched_timing(12000);
+    history_edge();
 
     // Final checks
     repeat (200) @(posedge clk);

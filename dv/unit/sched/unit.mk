@@ -11,3 +11,15 @@ sched_SRCS := rtl/pkg/epm_pkg.sv rtl/pkg/epm_reg_pkg.sv rtl/common/epm_fifo.sv \
               rtl/sched/epm_sched.sv rtl/sched/epm_bank_state.sv rtl/sched/epm_bank_timing.sv \
               rtl/refresh/epm_fw_queue.sv rtl/refresh/epm_refresh.sv \
               dv/ddr5/epm_ddr5_ref_cfg.sv dv/ddr5/epm_ddr5_model.sv dv/unit/sched/tb_epm_sched.sv
+
+# Latency class under load with each refresh mode, from the same testbench
+UNIT_TESTS += sched_latency
+sched_latency_TOP  := tb_epm_sched
+sched_latency_SRCS := $(sched_SRCS)
+sched_latency_ARGS := +latency
+
+# Bandwidth targets with refresh off and in each refresh mode
+UNIT_TESTS += sched_bandwidth
+sched_bandwidth_TOP  := tb_epm_sched
+sched_bandwidth_SRCS := $(sched_SRCS)
+sched_bandwidth_ARGS := +bandwidth
