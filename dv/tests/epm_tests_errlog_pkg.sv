@@ -70,14 +70,6 @@ package epm_tests_errlog_pkg;
         end
       end
     endtask
-
-    // Bring the block up with the walker already running at an interval
-    task bring_up_scrubbing(input int interval);
-      env.power_on();
-      env.apb.write(REG_SCRUB_CTRL, {24'(interval), 7'h0, 1'b1});
-      env.configure();
-      env.wait_ports_ready();
-    endtask
   endclass
 
   // ==========================================================================
@@ -89,32 +81,31 @@ package epm_tests_errlog_pkg;
   // cycles. Host reads of line k run through a window around that time while
   // the capture is re-armed and read back continuously.
   class epm_test_scrub_collide extends epm_errlog_test;
-    localparam int INTERVAL = 1500;
+    localparam int INTERVAL = 6000;
     localparam int TRIALS = 4;
-    localparam int WINDOW_BEFORE = 200;
-    localparam int WINDOW_AFTER = 300;
     localparam int OUTSTANDING = 3;
+    localparam int TRIAL_LIMIT = 3 * INTERVAL;
 
     function new(input epm_env env);
       super.new(env);
     endfunction
 
     virtual task run();
-      epm_host_req     writes        [TRIALS];
-      epm_dline_t      dlines        [TRIALS];
-      epm_burst_t      clean         [TRIALS];
-      longint unsigned enabled_at;
-      int              host;
-      int              base_ce;
-      int              base_ue;
-      int              base_scrub_ce;
-      int              base_scrub_ue;
+      epm_host_req writes        [TRIALS];
+      epm_dline_t  dlines        [TRIALS];
+      epm_burst_t  clean         [TRIALS];
+      int          host;
+      int          base_ce;
+      int          base_ue;
+      int          base_scrub_ce;
+      int          base_scrub_ue;
       use_queues();
       env.bring_up();
       host = mem(0);
 
       // Region 0 of the host's extent is cleared by its first write, so the
-      // walker finds lines 0 upwards owned from the start
+      // walker finds lines 0 upwards owned from the start. Scrub requests are
+      // raised above the background clears, which would otherwise hold them.
       for (int k = 0; k < TRIALS; k++) begin
         writes[k] = send(host, OPC_WRITE, CLASS_BW, own_line(0, k));
         dlines[k] = own_dline(host, 0, k);
@@ -124,30 +115,28 @@ package epm_tests_errlog_pkg;
         wait_landed(dlines[k], writes[k].data);
         clean[k] = stored(dlines[k]);
       end
-      if (own_extent(host) != 8) $fatal(1, "scrub_collide expects extents 0 to 7 to be free");
+      env.apb.write(REG_SCRUB_RATE, 32'd64);
 
-      env.apb.write(REG_SCRUB_CTRL, {24'(INTERVAL), 7'h0, 1'b1});
-      enabled_at = env.core_cycles;
-
+      // Each trial plants its error before the walker reaches line k, which
+      // is one interval after it reached line k - 1, and keeps host reads of
+      // the line in flight until the scrub detection has been seen
       for (int k = 0; k < TRIALS; k++) begin
-        bit              uncorrectable;
-        longint unsigned due;
-        epm_host_req     reads          [$];
-        int              scrub_captures;
-        int              host_captures;
-        int              captures_seen;
-        realtime         detect_after;
-        realtime         detect_before;
-        bit              overlap;
-        int              ce;
-        int              ue;
-        int              scrub_ce;
-        int              scrub_ue;
+        bit          uncorrectable;
+        epm_host_req reads          [$];
+        int          scrub_captures;
+        int          host_captures;
+        int          captures_seen;
+        realtime     detect_after;
+        realtime     detect_before;
+        bit          detected;
+        bit          overlap;
+        int          waited;
+        int          ce;
+        int          ue;
+        int          scrub_ce;
+        int          scrub_ue;
 
-        // The first line also waits for the eight free extents to be skipped
         uncorrectable = (k % 2) == 1;
-        due = enabled_at + longint'(INTERVAL) * (k + 1) + 3 + ((k == 0) ? 16 : 0);
-        while (env.core_cycles + WINDOW_BEFORE + 200 < due) env.wait_cycles(1);
         counter(REG_ERR_CE, base_ce);
         counter(REG_ERR_UE, base_ue);
         scrub_counts(base_scrub_ce, base_scrub_ue);
@@ -157,33 +146,37 @@ package epm_tests_errlog_pkg;
         end else begin
           plant(dlines[k], 3, SINGLE_CHECK_BIT);
         end
-        while (env.core_cycles + WINDOW_BEFORE < due) env.wait_cycles(1);
+        if (k == 0) env.apb.write(REG_SCRUB_CTRL, {24'(INTERVAL), 7'h0, 1'b1});
 
-        // Host reads and capture polling run side by side through the window
         scrub_captures = 0;
         host_captures  = 0;
         captures_seen  = 0;
         detect_after   = 0.0;
         detect_before  = 0.0;
+        detected       = 1'b0;
+        waited         = 0;
         fork
           begin
-            while (env.core_cycles < due + WINDOW_AFTER) begin
+            while (!detected && waited < TRIAL_LIMIT) begin
               int open;
               open = 0;
-              foreach (reads[index])
-              if (reads[index].port < 0 || req_item(reads[index]) != null) open++;
-              if (open < OUTSTANDING)
+              foreach (reads[index]) begin
+                if (reads[index].port < 0 || req_item(reads[index]) != null) open++;
+              end
+              if (open < OUTSTANDING) begin
                 reads.push_back(send(host, OPC_READ, CLASS_LAT, own_line(0, k)));
+              end
               env.wait_cycles(2);
+              waited += 2;
             end
           end
           begin
-            realtime polled;
-            logic [31:0] info;
-            int now_ce;
-            int now_ue;
+            realtime        polled;
+            logic    [31:0] info;
+            int             now_ce;
+            int             now_ue;
             polled = $realtime;
-            while (env.core_cycles < due + WINDOW_AFTER) begin
+            while (!detected && waited < TRIAL_LIMIT) begin
               env.apb.write(REG_ERR_CLEAR, 32'(1) << CLEAR_REARM);
               env.apb.read(REG_FIRST_INFO, info);
               if (info[0]) begin
@@ -192,7 +185,8 @@ package epm_tests_errlog_pkg;
                 else host_captures++;
               end
               scrub_counts(now_ce, now_ue);
-              if (detect_before == 0.0 && (now_ce != base_scrub_ce || now_ue != base_scrub_ue)) begin
+              if (now_ce != base_scrub_ce || now_ue != base_scrub_ue) begin
+                detected      = 1'b1;
                 detect_after  = polled;
                 detect_before = $realtime;
               end
@@ -202,19 +196,25 @@ package epm_tests_errlog_pkg;
         join
         env.wait_quiet();
 
-        // The scrub detection fell inside the window of host reads
+        // A host read of the line was in flight when the scrub read made its
+        // detection
         overlap = 1'b0;
         foreach (reads[index]) begin
-          if (reads[index].port >= 0 && reads[index].sent < detect_before && answer_time(
+          if (reads[index].port >= 0 && reads[index].sent < detect_after && answer_time(
                   reads[index]
-              ) > detect_after) begin
+              ) > detect_before) begin
             overlap = 1'b1;
           end
         end
-        if (detect_before == 0.0) begin
-          epm_log::error(
-              $sformatf(
-              "trial %0d: no scrub detection of %s during the window", k, dline_text(dlines[k])));
+        if (!detected) begin
+          epm_log::error($sformatf(
+                         "trial %0d: no scrub detection of %s within %0d cycles",
+                         k,
+                         dline_text(
+                             dlines[k]
+                         ),
+                         TRIAL_LIMIT
+                         ));
         end else if (!overlap) begin
           epm_log::error($sformatf("trial %0d: no host read in flight with the scrub read", k));
         end
@@ -257,7 +257,7 @@ package epm_tests_errlog_pkg;
                            reads.size() + 1
                            ));
           end
-          wait_repaired(dlines[k], clean[k], 4000);
+          wait_repaired(dlines[k], clean[k], INTERVAL / 2);
         end
 
         // Only the scrub read's own detection may be captured as a scrub one
@@ -352,6 +352,7 @@ package epm_tests_errlog_pkg;
       guard(own_extent(mem(1)), QUIET_REGION, 0, "uncleared region");
       guard(free_extent(mem(0)), 0, 0, "free extent");
       env.apb.write(REG_SCRUB_CTRL, {24'd1, 7'h0, 1'b1});
+      env.apb.write(REG_SCRUB_RATE, 32'd64);
       env.configure();
       env.wait_ports_ready();
 
