@@ -98,6 +98,9 @@ package epm_tests_pkg;
         env.apb.expect_read(fwq_addr(sc, FWQ_DATA_OFS), '1, 32'h0, "FWQ_DATA");
         env.apb.expect_read(fwq_addr(sc, FWQ_STATUS_OFS), '1, 32'h100, "FWQ_STATUS");
       end
+      // Bins are zeroed one per cycle after the reset, 256 cycles in the
+      // switched build
+      env.wait_cycles(300);
       for (int lane = 0; lane < (env.switched ? SWITCHED_LANES : DIRECT_PORTS); lane++) begin
         for (int host = 0; host < MAX_HOSTS; host += 5) begin
           env.apb.expect_read(bin_addr(lane, host, 0), '1, 32'h0, "histogram bin 0");
