@@ -6,13 +6,13 @@
 TOP_TESTS += direct_scrub_collide
 direct_scrub_collide_BUILD := direct
 direct_scrub_collide_ARGS  := +test=scrub_collide +verilator+seed+31 $(TOP_RUN)
-# Known failure: not yet seen to pass since its trials were reworked to raise scrub above the clears
+# Known failure: the scrub read of the planted line does not arrive within 18,000 cycles under clears and host reads
 direct_scrub_collide_XFAIL := 1
 
 TOP_TESTS += switched_scrub_collide
 switched_scrub_collide_BUILD := switched
 switched_scrub_collide_ARGS  := +test=scrub_collide +verilator+seed+32 $(TOP_RUN)
-# Known failure: not yet seen to pass since its trials were reworked to raise scrub above the clears
+# Known failure: the scrub read of the planted line does not arrive within 18,000 cycles under clears and host reads
 switched_scrub_collide_XFAIL := 1
 
 # Walker over extents added, cleared, released and reassigned
