@@ -106,6 +106,13 @@ read that enters the pool is marked when it goes to the line of the last write o
 its queue. While the park is full, the queue head may be granted only if it is an
 unmarked read, and the released park is granted ahead of the head. Writes never
 pass the park, so a marked read at the head always refers to the parked write.
+The clear engine walks the regions of a clearing extent in groups of eight, one
+region per bank group, with a mask of the regions of the group still to write.
+Its zero writes turn over the subchannels first and the regions of the group
+next, so consecutive writes to one subchannel use different bank groups and the
+drain of a subchannel's clear writes is not held to ``tCCD_L_WR``. A demand on a
+region of the group takes the region out of the mask and continues it in the
+demand walk from the group's position.
 
 The background clear competes at two ranks. Behind its minimum rate it ranks above
 the bandwidth class. Otherwise it is granted only to a subchannel with no read in
