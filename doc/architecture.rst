@@ -106,6 +106,10 @@ read that enters the pool is marked when it goes to the line of the last write o
 its queue. While the park is full, the queue head may be granted only if it is an
 unmarked read, and the released park is granted ahead of the head. Writes never
 pass the park, so a marked read at the head always refers to the parked write.
+Each park keeps the extent of its write. A park whose extent is no longer in a
+clear slot is released at once, so a Release or Reassign sends every write parked
+on the extent back to stage B, which answers ACCESS.
+
 The clear engine walks the regions of a clearing extent in groups of eight, one
 region per bank group, with a mask of the regions of the group still to write.
 Its zero writes turn over the subchannels first and the regions of the group

@@ -252,7 +252,9 @@ class wait behind the parked write, and so does every request of the host and
 class that arrives behind a waiting read. Each host and class has one park, so a
 second write to an uncleared region waits at the head of its queue until the
 first has been admitted. The write completion of a parked write is sent when it
-is admitted.
+is admitted. When the extent of a parked write is released or reassigned before
+the region has been cleared, the write goes back to admission stage B, whose
+ownership check answers ACCESS, and the requests behind it go on.
 
 A read returns the data of the last write to its line admitted before it, or
 zeros if there is none since the extent was last handed out. For a checker this
@@ -281,7 +283,8 @@ outcome wherever requests meet on one line or resource.
    Release with requests in flight             Requests admitted before the release complete
                                                normally, later ones get ACCESS, and the extent
                                                becomes Free only after all of them finished
-   Reassign or Add while all clear slots busy  Result BUSY, no state change
+   Reassign of an Active extent or Add while   Result BUSY, no state change
+   all clear slots busy
    Shadow commit during traffic                Each request is decoded wholly with the old or
                                                wholly with the new ranges
    Host and scrub read one uncorrectable line  Host gets poison, both detections are counted
@@ -459,9 +462,12 @@ A command on an extent in the wrong state, a Release naming a host that is not
 the owner, or an undefined op ends with result INVALID and changes nothing.
 Release and Reassign are accepted on an Active or a Clearing extent. A Clearing
 extent stops its clear, and its epoch flips once every zero write already handed
-to admission has been admitted. Up to
-four extents can be Clearing at once. An Add or Reassign that needs a fifth clear
-slot ends with result BUSY and changes nothing. Every command end sets the
+to admission has been admitted. Every host write parked on the extent goes back
+to admission stage B and gets ACCESS (section 4). Up to four extents can be
+Clearing at once. An Add, or a Reassign of an Active extent, that needs a fifth
+clear slot ends with result BUSY and changes nothing. A Reassign of a Clearing
+extent keeps the extent's clear slot, so it never ends BUSY. It ends OK, and the
+clear restarts from an empty region map for the new owner. Every command end sets the
 ``EXTENT`` interrupt status bit. While a release is draining, every scheduler
 drains its queued writes.
 

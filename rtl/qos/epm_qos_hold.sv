@@ -47,12 +47,15 @@ module epm_qos_hold
   // keeps its pool slot, so that reads behind it go on. It waits there until its
   // region is reported cleared or its extent leaves the clear slots. A second
   // uncleared write stays at the queue head until the park is free.
-  logic [QUEUES-1:0]             park_valid_r;
-  logic [QUEUES-1:0]             park_ready_r;
-  logic [QUEUES-1:0][SLOT_W-1:0] park_slot_r;
-  logic [QUEUES-1:0][  SC_W-1:0] park_sc_r;
-  logic [QUEUES-1:0]             queue_flush;
-  logic [QUEUES-1:0]             park_release;
+  logic           [QUEUES-1:0]             park_valid_r;
+  logic           [QUEUES-1:0]             park_ready_r;
+  logic           [QUEUES-1:0][SLOT_W-1:0] park_slot_r;
+  logic           [QUEUES-1:0][  SC_W-1:0] park_sc_r;
+  epm_extent_id_t [QUEUES-1:0]             park_extent_r;
+  logic           [QUEUES-1:0]             park_in_slot;
+  logic           [QUEUES-1:0]             park_left;
+  logic           [QUEUES-1:0]             queue_flush;
+  logic           [QUEUES-1:0]             park_release;
 
   for (genvar q = 0; q < QUEUES; q++) begin : g_take
     assign queue_flush[q] = i_pool_flush[i_queue_pool[q]];
@@ -70,7 +73,7 @@ module epm_qos_hold
   logic [ SLOT_W-1:0] pick_slot;
   logic               capture;
 
-  assign waiting = park_valid_r & ~park_ready_r;
+  assign waiting = park_valid_r & ~park_ready_r & park_in_slot;
 
   epm_rr_arb #(
       .N(QUEUES)
@@ -124,8 +127,19 @@ module epm_qos_hold
     end
   end
 
+  // A Release or Reassign takes a clearing extent out of its slot, so every
+  // write parked on it goes back to stage B for the ownership check.
   for (genvar q = 0; q < QUEUES; q++) begin : g_park
-    assign park_release[q] = release_hold && (int'(demand_queue_r) == q);
+    always_comb begin
+      park_in_slot[q] = 1'b0;
+      for (int slot = 0; slot < CLEAR_SLOTS; slot++) begin
+        park_in_slot[q] = park_in_slot[q] ||
+            (i_clear_active[slot] && (i_clear_extent[slot] == park_extent_r[q]));
+      end
+    end
+
+    assign park_left[q] = park_valid_r[q] && !park_in_slot[q];
+    assign park_release[q] = (release_hold && (int'(demand_queue_r) == q)) || park_left[q];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -133,6 +147,7 @@ module epm_qos_hold
         park_ready_r[q] <= 1'b0;
         park_slot_r[q]  <= '0;
         park_sc_r[q]    <= '0;
+        park_extent_r[q] <= '0;
       end else if (queue_flush[q] || i_park_grant[q]) begin
         park_valid_r[q] <= 1'b0;
         park_ready_r[q] <= 1'b0;
@@ -141,6 +156,7 @@ module epm_qos_hold
         park_ready_r[q] <= 1'b0;
         park_slot_r[q]  <= i_head_slot[q];
         park_sc_r[q]    <= i_head_sc[q];
+        park_extent_r[q] <= i_slot_extent[i_queue_pool[q]][i_head_slot[q]];
       end else if (park_release[q]) begin
         park_ready_r[q] <= 1'b1;
       end
@@ -176,6 +192,13 @@ module epm_qos_hold
     demand_valid_r && !queue_flush[demand_queue_r] |->
       park_valid_r[demand_queue_r] && !park_ready_r[demand_queue_r])
   else $error("epm_qos_hold: demand raised for a park that does not wait");
+
+  a_demand_in_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    demand_valid_r && !queue_flush[demand_queue_r] && $past(
+      demand_valid_r
+  ) |-> park_extent_r[demand_queue_r] == demand_extent_r)
+  else $error("epm_qos_hold: demand names another extent than its park");
 
   a_ready_parked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (park_ready_r & ~park_valid_r) == '0)

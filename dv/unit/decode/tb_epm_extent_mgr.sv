@@ -1027,9 +1027,29 @@ module tb_epm_extent_mgr
     run(EXTCMD_ADD, 44, 7, 1'b0, EXTRES_BUSY);
     wait_cycles(3000);
 
-    // Release and reassign of clearing extents
+    // A clearing extent keeps its slot through a Reassign, so the command
+    // ends OK with every slot taken and the fifth Add is still refused
+    begin
+      int slot_before;
+      slot_before = slot_of(42);
+      run(EXTCMD_REASSIGN, 42, 8, 1'b0, EXTRES_OK);
+      if ($countones(clear_active) != CLEAR_SLOTS || slot_of(42) != slot_before)
+        fail($sformatf(
+             "reassign of a clearing extent: %0d slots active, extent 42 in slot %0d, was %0d",
+             $countones(
+                 clear_active
+             ),
+             slot_of(
+                 42
+             ),
+             slot_before
+             ));
+    end
+    run(EXTCMD_ADD, 44, 7, 1'b0, EXTRES_BUSY);
+    wait_cycles(1000);
+
+    // Release of a clearing extent
     run(EXTCMD_RELEASE, 41, 4, 1'b0, EXTRES_OK);
-    run(EXTCMD_REASSIGN, 42, 8, 1'b0, EXTRES_OK);
     settle_clears(40 * CLEAR_REGIONS * LINES);
 
     // Reassign of an active extent, and busy when every slot is taken

@@ -1016,8 +1016,35 @@ module tb_epm_qos #(
     clear_active[0] = 1'b0;
     slot_left_cycle = int'(cycle);
     wait_cycles(10);
-    if (queue_of[0][CLASS_LAT].size() != 0)
+    if (queue_of[0][park_cls].size() != 0)
       fail("parked write not released when its extent left the slots");
+    drain(5000);
+
+    // Both parks of host 0 wait on one extent while only one of them is
+    // demanded. A Reassign takes the extent out of its slot for one cycle and
+    // restarts its clear, and both writes go back to admission.
+    clear_active[0] = 1'b1;
+    uncleared_pct   = 100;
+    shot(0, 0, CLASS_LAT, 1'b1, 2);
+    wait_cycles(1);
+    shot(0, 0, CLASS_BW, 1'b1, 1);
+    wait_cycles(2);
+    uncleared_pct = 0;
+    wait_cycles(30);
+    if (queue_of[0][CLASS_LAT].size() != 1 || queue_of[0][CLASS_BW].size() != 1)
+      fail("write to an uncleared region admitted before its extent left the slots");
+    clear_active[0] = 1'b0;
+    slot_left_cycle = int'(cycle);
+    wait_cycles(1);
+    clear_active[0] = 1'b1;
+    wait_cycles(20);
+    if (queue_of[0][CLASS_LAT].size() != 0 || queue_of[0][CLASS_BW].size() != 0)
+      fail($sformatf(
+           "parked writes not sent back after their extent left the slots (%0d latency, %0d bandwidth)",
+           queue_of[0][CLASS_LAT].size(),
+           queue_of[0][CLASS_BW].size()
+           ));
+    clear_active[0] = 1'b0;
     host_enable = '1;
     drain(5000);
 
