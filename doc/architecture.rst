@@ -110,14 +110,6 @@ Each park keeps the extent of its write. A park whose extent is no longer in a
 clear slot is released at once, so a Release or Reassign sends every write parked
 on the extent back to stage B, which answers ACCESS.
 
-The clear engine walks the regions of a clearing extent in groups of eight, one
-region per bank group, with a mask of the regions of the group still to write.
-Its zero writes turn over the subchannels first and the regions of the group
-next, so consecutive writes to one subchannel use different bank groups and the
-drain of a subchannel's clear writes is not held to ``tCCD_L_WR``. A demand on a
-region of the group takes the region out of the mask and continues it in the
-demand walk from the group's position.
-
 The background clear competes at two ranks. Behind its minimum rate it ranks above
 the bandwidth class. Otherwise it is granted only to a subchannel with no read in
 the tracker or the admission pipeline and fewer than 8 writes, so that it fills

@@ -220,14 +220,9 @@ and dirty, because the DRAM keeps the previous owners' data across a reset of th
 controller. Firmware changes extent state with the commands of section 6.
 
 A Clearing extent belongs to its new owner and is usable at once. Its 64 KB
-regions are zeroed by a background clear, a demanded region first. The
-background clear takes the regions in groups of eight, in ascending order. The
-eight regions of a group lie in the eight bank groups of one rank, and their zero
-writes are interleaved so that consecutive writes to one subchannel go to
-different bank groups. Within a group the writes turn over the four subchannels
-first, then the regions of the group, then the lines of the regions. A demanded
-region is written alone and is limited by ``tCCD_L_WR``. A whole extent takes
-4,194,304 zero writes, about 7 ms at the full rate of one a cycle. A read of a region the
+regions are zeroed by a background clear in ascending region order, a demanded
+region first. A whole extent takes 4,194,304 zero writes, about 7 ms at the full
+rate of one a cycle. A read of a region the
 clear has not passed returns zeros. A write to such a region waits until that
 region has been cleared, which the clear engine does next at demand priority.
 Section 4 gives the order of the requests that follow it. When every region has

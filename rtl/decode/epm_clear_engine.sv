@@ -46,7 +46,6 @@ module epm_clear_engine
 
   localparam int LINES_PER_REGION = 1 << REGION_LINE_W;
   localparam int WALK_W = REGION_W + 1;
-  localparam int GROUP = 1 << GROUP_W;
 
   // Zero writes between the engine and their admission reports. Sized well
   // above the QoS clear queue and pipeline, so a full-rate walk never waits.
@@ -55,7 +54,6 @@ module epm_clear_engine
   localparam int WRITE_W = $bits(epm_clear_write_t);
   localparam logic [WALK_W-1:0] WALK_END = WALK_W'(CLEAR_REGIONS);
   localparam logic [REGION_LINE_W-1:0] LAST_LINE = REGION_LINE_W'(LINES_PER_REGION - 1);
-  localparam logic [SC_W-1:0] LAST_SC = '1;
 
   // ---- Slot registers ----
   epm_slot_state_e [CLEAR_SLOTS-1:0]                 slot_state_r;
@@ -72,12 +70,6 @@ module epm_clear_engine
   logic            [CLEAR_SLOTS-1:0]                 slot_reserve;
   logic            [CLEAR_SLOTS-1:0]                 slot_stop;
   logic            [CLEAR_SLOTS-1:0]                 slot_kill;
-
-  // Walk state used ahead of its section
-  logic            [      GROUP-1:0]                 group_mask_r;
-  logic                                              background_load;
-  logic                                              cursor_last;
-  logic                                              cursor_gap;
 
   for (genvar slot = 0; slot < CLEAR_SLOTS; slot++) begin : g_slot_flags
     assign slot_active[slot] = (slot_state_r[slot] == SLOT_ACTIVE);
@@ -143,25 +135,24 @@ module epm_clear_engine
   assign current = demand_new ? i_demand : pend_r;
 
   // ---- Demand resolution ----
-  epm_clear_cursor_t                     background_r;
-  epm_clear_cursor_t                     demanded_r;
-  logic              [  CLEAR_SLOTS-1:0] pend_match;
-  logic              [  CLEAR_SLOTS-1:0] unused_pend_grant;
-  epm_slot_t                             pend_slot;
-  logic                                  pend_in_slot;
-  logic                                  pend_cleared;
-  logic                                  pend_outside;
-  logic                                  pend_walked;
-  logic                                  pend_in_background;
-  logic                                  pend_in_demanded;
-  logic                                  pend_recent;
-  logic                                  pend_reply;
-  logic                                  reply_go;
-  logic                                  demanded_start;
-  logic                                  demanded_from_group;
-  logic              [REGION_LINE_W-1:0] demanded_first;
-  logic                                  pend_wait;
-  logic                                  done_busy;
+  epm_clear_cursor_t                   background_r;
+  epm_clear_cursor_t                   demanded_r;
+  logic              [CLEAR_SLOTS-1:0] pend_match;
+  logic              [CLEAR_SLOTS-1:0] unused_pend_grant;
+  epm_slot_t                           pend_slot;
+  logic                                pend_in_slot;
+  logic                                pend_cleared;
+  logic                                pend_outside;
+  logic                                pend_walked;
+  logic                                pend_in_background;
+  logic                                pend_in_demanded;
+  logic                                pend_recent;
+  logic                                pend_reply;
+  logic                                reply_go;
+  logic                                mark_background;
+  logic                                demanded_start;
+  logic                                pend_wait;
+  logic                                done_busy;
 
   for (genvar slot = 0; slot < CLEAR_SLOTS; slot++) begin : g_pend_match
     assign pend_match[slot] = slot_active[slot] && (slot_extent_r[slot] == current.extent);
@@ -179,39 +170,19 @@ module epm_clear_engine
   assign pend_cleared = map_r[pend_slot][current.region];
   assign pend_outside = ({1'b0, current.region} >= WALK_END);
   assign pend_walked = ({1'b0, current.region} < next_region_r[pend_slot]);
-  // A region of the walked group whose last write is not loaded yet is
-  // taken over by the demand walk at the group's position
   assign pend_in_background = background_r.busy && (background_r.slot == pend_slot) &&
-      (background_r.region[REGION_W-1:GROUP_W] == current.region[REGION_W-1:GROUP_W]) &&
-      group_mask_r[current.region[GROUP_W-1:0]] &&
-      !(background_load && cursor_last && (background_r.region == current.region));
+      (background_r.region == current.region);
   assign pend_in_demanded   = demanded_r.busy && (demanded_r.slot == pend_slot) &&
       (demanded_r.region == current.region);
   assign pend_recent = recent_valid_r[pend_slot] && (recent_region_r[pend_slot] == current.region);
   assign pend_reply = !pend_in_slot || pend_cleared || pend_outside;
 
   assign reply_go = current.valid && pend_reply;
-  assign pend_wait = current.valid && !pend_reply && !pend_in_background &&
+  assign mark_background = current.valid && !pend_reply && pend_in_background;
+  assign pend_wait       = current.valid && !pend_reply && !pend_in_background &&
       (pend_walked || pend_in_demanded || pend_recent);
-  assign demanded_start = current.valid && !pend_reply && !demanded_r.busy &&
-      (pend_in_background || (!pend_walked && !pend_in_demanded && !pend_recent));
-  assign demanded_from_group = demanded_start && pend_in_background;
-
-  // Position of the taken-over region within the group sweep
-  always_comb begin
-    demanded_first = '0;
-    if (demanded_from_group) begin
-      if (current.region[GROUP_W-1:0] < background_r.region[GROUP_W-1:0]) begin
-        demanded_first = {background_r.line[REGION_LINE_W-1:SC_W] + 1'b1, SC_W'(0)};
-      end else if (current.region[GROUP_W-1:0] > background_r.region[GROUP_W-1:0]) begin
-        demanded_first = {background_r.line[REGION_LINE_W-1:SC_W], SC_W'(0)};
-      end else if (background_load) begin
-        demanded_first = background_r.line + 1'b1;
-      end else begin
-        demanded_first = background_r.line;
-      end
-    end
-  end
+  assign demanded_start  = current.valid && !pend_reply && !pend_in_background &&
+      !pend_walked && !pend_in_demanded && !pend_recent && !demanded_r.busy;
 
   // A reply that meets a region completion or an earlier reply waits in
   // reply_r, because both use the single done event. A newer reply replaces
@@ -227,7 +198,7 @@ module epm_clear_engine
       demand_seen_r <= i_demand;
 
       pend_r <= current;
-      if (reply_go || pend_wait || demanded_start) begin
+      if (reply_go || mark_background || pend_wait || demanded_start) begin
         pend_r.valid <= 1'b0;
       end
 
@@ -240,12 +211,10 @@ module epm_clear_engine
   end
 
   // ---- Background walk ----
-  // The walk clears a group of eight regions at once, one per bank group,
-  // so that consecutive zero writes to a subchannel never share a bank group.
-  // It stays on one slot, in group order, until that slot has no group left
-  // to start. The next group is picked in the cycle that sends the last write
-  // of the current one. A group with no region left to clear costs one cycle
-  // to pass.
+  // The walk stays on one slot, in region order, until that slot has no
+  // region left to start. The next region is picked in the cycle that sends
+  // the last write of the current one. A region already finished by a demand
+  // costs one cycle to pass.
   logic      [CLEAR_SLOTS-1:0] walk_eligible;
   logic      [CLEAR_SLOTS-1:0] unused_walk_grant;
   epm_slot_t                   first_slot;
@@ -256,10 +225,6 @@ module epm_clear_engine
   logic                        walk_skip;
   logic                        walk_step;
   logic                        walk_ending;
-  logic      [      GROUP-1:0] walk_mask;
-  logic      [    GROUP_W-1:0] walk_first;
-  logic                        unused_walk_any;
-  logic      [      GROUP-1:0] unused_member_grant;
 
   for (genvar slot = 0; slot < CLEAR_SLOTS; slot++) begin : g_walk_eligible
     assign walk_eligible[slot] = slot_active[slot] && (next_region_r[slot] < WALK_END);
@@ -274,29 +239,12 @@ module epm_clear_engine
       .o_valid(walk_valid)
   );
 
-  assign walk_keep   = walk_eligible[background_r.slot];
-  assign walk_slot   = walk_keep ? background_r.slot : first_slot;
+  assign walk_keep = walk_eligible[background_r.slot];
+  assign walk_slot = walk_keep ? background_r.slot : first_slot;
   assign walk_region = next_region_r[walk_slot][REGION_W-1:0];
-
-  // Regions of the group still to clear
-  for (genvar member = 0; member < GROUP; member++) begin : g_walk_mask
-    logic [REGION_W-1:0] region;
-    assign region = walk_region | REGION_W'(member);
-    assign walk_mask[member] = ({1'b0, region} < WALK_END) && !map_r[walk_slot][region] &&
-        !(recent_valid_r[walk_slot] && (recent_region_r[walk_slot] == region)) &&
-        !(demanded_r.busy && (demanded_r.slot == walk_slot) && (demanded_r.region == region));
-  end
-
-  epm_pick_first #(
-      .N(GROUP)
-  ) u_pick_member (
-      .i_req  (walk_mask),
-      .o_grant(unused_member_grant),
-      .o_index(walk_first),
-      .o_valid(unused_walk_any)
-  );
-
-  assign walk_skip = (walk_mask == '0);
+  assign walk_skip   = map_r[walk_slot][walk_region] ||
+      (recent_valid_r[walk_slot] && (recent_region_r[walk_slot] == walk_region)) ||
+      (demanded_r.busy && (demanded_r.slot == walk_slot) && (demanded_r.region == walk_region));
   assign walk_step = (!background_r.busy || walk_ending) && walk_valid && !demanded_start;
 
   // ---- Request register ----
@@ -309,26 +257,19 @@ module epm_clear_engine
   logic              [    SC_W-1:0] cursor_sc;
   epm_dram_addr_t                   cursor_dram;
   logic              [REGION_W-1:0] unused_cursor_region;
+  logic                             cursor_last;
 
-  assign use_demanded = demanded_r.busy;
-  assign cursor = use_demanded ? demanded_r : background_r;
-  assign cursor_last = (cursor.line == LAST_LINE);
-  assign cursor_gap = !use_demanded && !group_mask_r[background_r.region[GROUP_W-1:0]];
+  assign use_demanded      = demanded_r.busy;
+  assign cursor            = use_demanded ? demanded_r : background_r;
+  assign cursor_last       = (cursor.line == LAST_LINE);
+  assign cursor_line       = {slot_extent_r[cursor.slot], cursor.region, cursor.line};
+  assign load              = cursor.busy && (!out_valid_r || i_clr_ready) && !inflight_full;
 
-  // The walk index turns over the subchannel bits first
-  assign cursor_line = {
-    slot_extent_r[cursor.slot],
-    cursor.region,
-    cursor.line[REGION_LINE_W-1:SC_W+COL_LOW_W],
-    cursor.line[SC_W-1:0],
-    cursor.line[SC_W+COL_LOW_W-1:SC_W]
-  };
-  assign load = cursor.busy && !cursor_gap && (!out_valid_r || i_clr_ready) && !inflight_full;
-  assign background_load = load && !use_demanded;
+  assign walk_ending       = load && !use_demanded && cursor_last;
 
-  assign load_write.slot = cursor.slot;
+  assign load_write.slot   = cursor.slot;
   assign load_write.region = cursor.region;
-  assign load_write.last = cursor_last;
+  assign load_write.last   = cursor_last;
 
   epm_dram_map u_map (
       .i_line  (cursor_line),
@@ -372,63 +313,6 @@ module epm_clear_engine
   assign o_clr_req    = out_req_r;
   assign o_clr_demand = out_demand_r;
 
-  // ---- Group sweep ----
-  // After the last subchannel of a member, or past a member taken over by a
-  // demand, the walk moves to the next member left in the group, and after
-  // the highest one back to the lowest at the next sweep.
-  logic [  GROUP-1:0] group_mask_nxt;
-  logic [  GROUP-1:0] group_left;
-  logic [  GROUP-1:0] group_above;
-  logic [GROUP_W-1:0] above_first;
-  logic               above_any;
-  logic [  GROUP-1:0] unused_above_grant;
-  logic [  GROUP-1:0] unused_left_grant;
-  logic [GROUP_W-1:0] left_first;
-  logic               left_any;
-  logic               member_done;
-  logic [GROUP_W-1:0] member;
-
-  assign member = background_r.region[GROUP_W-1:0];
-  assign member_done = cursor_gap || (background_load && (background_r.line[SC_W-1:0] == LAST_SC));
-
-  always_comb begin
-    group_left = group_mask_r;
-    if (background_load && cursor_last) begin
-      group_left[member] = 1'b0;
-    end
-    if (demanded_from_group) begin
-      group_left[current.region[GROUP_W-1:0]] = 1'b0;
-    end
-  end
-
-  for (genvar bit_index = 0; bit_index < GROUP; bit_index++) begin : g_above
-    if (bit_index == 0) begin : g_low
-      assign group_above[bit_index] = 1'b0;
-    end else begin : g_high
-      assign group_above[bit_index] = group_left[bit_index] && (member < GROUP_W'(bit_index));
-    end
-  end
-
-  epm_pick_first #(
-      .N(GROUP)
-  ) u_pick_above (
-      .i_req  (group_above),
-      .o_grant(unused_above_grant),
-      .o_index(above_first),
-      .o_valid(above_any)
-  );
-
-  epm_pick_first #(
-      .N(GROUP)
-  ) u_pick_left (
-      .i_req  (group_left),
-      .o_grant(unused_left_grant),
-      .o_index(left_first),
-      .o_valid(left_any)
-  );
-
-  assign walk_ending = background_r.busy && member_done && !left_any;
-
   // ---- Cursors ----
   epm_clear_cursor_t background_nxt;
   epm_clear_cursor_t demanded_nxt;
@@ -436,53 +320,43 @@ module epm_clear_engine
   always_comb begin
     background_nxt = background_r;
     demanded_nxt   = demanded_r;
-    group_mask_nxt = group_left;
 
     if (load && use_demanded) begin
       demanded_nxt.line = demanded_r.line + 1'b1;
       demanded_nxt.busy = !cursor_last;
     end
-    if (background_load && !member_done) begin
+    if (load && !use_demanded) begin
       background_nxt.line = background_r.line + 1'b1;
-    end
-    if (background_r.busy && member_done) begin
-      if (above_any) begin
-        background_nxt.region = {background_r.region[REGION_W-1:GROUP_W], above_first};
-        background_nxt.line   = {background_r.line[REGION_LINE_W-1:SC_W], SC_W'(0)};
-      end else begin
-        background_nxt.region = {background_r.region[REGION_W-1:GROUP_W], left_first};
-        background_nxt.line   = {background_r.line[REGION_LINE_W-1:SC_W] + 1'b1, SC_W'(0)};
-      end
-      background_nxt.busy = left_any;
+      background_nxt.busy = !cursor_last;
     end
 
     if (demanded_start) begin
       demanded_nxt.busy   = 1'b1;
       demanded_nxt.slot   = pend_slot;
       demanded_nxt.region = current.region;
-      demanded_nxt.line   = demanded_first;
+      demanded_nxt.line   = '0;
       demanded_nxt.demand = 1'b1;
     end
 
+    // A demand on the region being walked marks its remaining writes
+    if (mark_background) begin
+      background_nxt.demand = 1'b1;
+    end
     if (walk_step) begin
       background_nxt.slot = walk_slot;
     end
     if (walk_step && !walk_skip) begin
       background_nxt.busy   = 1'b1;
-      background_nxt.region = walk_region | REGION_W'(walk_first);
+      background_nxt.region = walk_region;
       background_nxt.line   = '0;
       background_nxt.demand = 1'b0;
-      group_mask_nxt        = walk_mask;
     end
 
     if (slot_kill[demanded_nxt.slot]) begin
       demanded_nxt.busy = 1'b0;
     end
-    if (slot_kill[background_nxt.slot] || (group_mask_nxt == '0)) begin
+    if (slot_kill[background_nxt.slot]) begin
       background_nxt.busy = 1'b0;
-    end
-    if (!background_nxt.busy) begin
-      group_mask_nxt = '0;
     end
   end
 
@@ -490,11 +364,9 @@ module epm_clear_engine
     if (!i_rst_n) begin
       background_r <= '0;
       demanded_r   <= '0;
-      group_mask_r <= '0;
     end else begin
       background_r <= background_nxt;
       demanded_r   <= demanded_nxt;
-      group_mask_r <= group_mask_nxt;
     end
   end
 
@@ -528,7 +400,7 @@ module epm_clear_engine
         if (slot_start[slot]) begin
           next_region_r[slot] <= '0;
         end else if (walk_step && (walk_slot == epm_slot_t'(slot))) begin
-          next_region_r[slot] <= next_region_r[slot] + WALK_W'(GROUP);
+          next_region_r[slot] <= next_region_r[slot] + 1'b1;
         end
 
         if (slot_start[slot]) begin
@@ -640,19 +512,13 @@ module epm_clear_engine
   a_two_cursors_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     background_r.busy && demanded_r.busy |->
-      (background_r.slot != demanded_r.slot) ||
-      (background_r.region[REGION_W-1:GROUP_W] != demanded_r.region[REGION_W-1:GROUP_W]) ||
-      !group_mask_r[demanded_r.region[GROUP_W-1:0]])
+      (background_r.slot != demanded_r.slot) || (background_r.region != demanded_r.region))
   else $error("epm_clear_engine: demand and background walk one region");
 
   a_walk_region_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    walk_step && !walk_skip |-> !map_r[walk_slot][walk_region | REGION_W'(walk_first)])
+    walk_step && !walk_skip |-> !map_r[walk_slot][walk_region])
   else $error("epm_clear_engine: walk started on a cleared region");
-
-  a_group_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) background_r.busy |-> group_mask_r != '0)
-  else $error("epm_clear_engine: group walk with no region left");
 
   a_finish_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -12,8 +12,6 @@ package epm_decode_pkg;
 
   // ---- Clear engine ----
   localparam int REGION_LINE_W = 10;
-  localparam int COL_LOW_W = 2;
-  localparam int GROUP_W = 3;
   localparam int SLOT_W = $clog2(CLEAR_SLOTS);
 
   typedef logic [SLOT_W-1:0] epm_slot_t;

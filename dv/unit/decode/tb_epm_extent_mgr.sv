@@ -85,9 +85,9 @@ module tb_epm_extent_mgr
   // ---- Scrub query ----
   // A new query every cycle, whose answer must match the table and clear
   // maps seen when it was asked
-  epm_ext_state_e query_state_want = EXT_FREE;
-  logic           query_cleared_want = 1'b0;
-  bit             query_armed = 1'b0;
+  epm_ext_state_e                query_state_want = EXT_FREE;
+  logic                          query_cleared_want = 1'b0;
+  bit                            query_armed = 1'b0;
 
   always @(negedge clk) begin
     if (query_armed && rst_n &&
@@ -299,14 +299,6 @@ module tb_epm_extent_mgr
     return d;
   endfunction
 
-  // Position of a line in the walk of its region, which turns over the
-  // subchannel bits (9:8) first, then the low column bits (7:6), then the rest
-  function automatic int walk_index(logic [9:0] line);
-    logic [9:0] index;
-    index = {line[9:4], line[1:0], line[3:2]};
-    return int'(index);
-  endfunction
-
   task automatic take_zero_write();
     logic        [36:0] d;
     int                 extent;
@@ -318,7 +310,7 @@ module tb_epm_extent_mgr
     d      = device_address(clr_req);
     extent = int'(d[36:28]);
     region = int'(d[27:16]);
-    line   = walk_index(d[15:6]);
+    line   = int'(d[15:6]);
     if (clr_req.source != SRC_CLEAR || !clr_req.is_write)
       fail("zero write with a wrong source or not a write");
     if (int'(clr_req.extent) != extent || int'(clr_req.region) != region)
@@ -340,7 +332,7 @@ module tb_epm_extent_mgr
     end
     if (line != t.next_line[region])
       fail($sformatf(
-           "extent %0d region %0d: zero write at walk position %0d, expected position %0d",
+           "extent %0d region %0d: zero write to line %0d, expected line %0d",
            extent,
            region,
            line,
