@@ -106,6 +106,9 @@ read that enters the pool is marked when it goes to the line of the last write o
 its queue. While the park is full, the queue head may be granted only if it is an
 unmarked read, and the released park is granted ahead of the head. Writes never
 pass the park, so a marked read at the head always refers to the parked write.
+Each park keeps the extent of its write. A park whose extent is no longer in a
+clear slot is released at once, so a Release or Reassign sends every write parked
+on the extent back to stage B, which answers ACCESS.
 
 The background clear competes at two ranks. Behind its minimum rate it ranks above
 the bandwidth class. Otherwise it is granted only to a subchannel with no read in
