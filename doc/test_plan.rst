@@ -25,7 +25,6 @@ c_class_lat               a latency-class request is presented
 c_sts_ok                  a response returns status OK
 c_sts_malformed           a response returns status MALFORMED
 c_sts_access              a response returns status ACCESS
-c_sts_abort               a response returns status ABORT
 c_rsp_poison              a response carries poisoned data
 c_host_reset_inflight     a host reset is asserted with requests of the lane in flight
 c_host_first_access       a request is presented in the first cycle after a host reset

@@ -35,11 +35,16 @@ module epm_cover_host
   c_sts_malformed :
   cover property (@(posedge i_clk) i_rsp_valid && (i_rsp_msg.status == STS_MALFORMED));
   c_sts_access : cover property (@(posedge i_clk) i_rsp_valid && (i_rsp_msg.status == STS_ACCESS));
-  c_sts_abort : cover property (@(posedge i_clk) i_rsp_valid && (i_rsp_msg.status == STS_ABORT));
   c_rsp_poison : cover property (@(posedge i_clk) i_rsp_valid && i_rsp_msg.poison);
 
   // ---- Host reset ----
   c_host_reset_inflight : cover property (@(posedge i_clk) !i_rst_n && (outstanding_r > 0));
   c_host_first_access : cover property (@(posedge i_clk) $rose(i_rst_n) ##1 i_req_valid);
+
+  // ---- Reserved status ----
+  // ABORT is reserved and never sent, so it is an assertion, not a cover point
+  a_no_abort :
+  assert property (@(posedge i_clk) i_rsp_valid |-> (i_rsp_msg.status != STS_ABORT))
+  else $error("epm_cover_host: response with the reserved ABORT status");
 
 endmodule
