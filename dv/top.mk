@@ -110,14 +110,10 @@ switched_smoke_ARGS  := +test=smoke +verilator+seed+21 $(TOP_RUN)
 TOP_TESTS += switched_malformed
 switched_malformed_BUILD := switched
 switched_malformed_ARGS  := +test=malformed +verilator+seed+22 $(TOP_RUN)
-# Known failure: the MALFORMED counter misses malformed messages in the switched build (README)
-switched_malformed_XFAIL := 1
 
 TOP_TESTS += switched_access
 switched_access_BUILD := switched
 switched_access_ARGS  := +test=access +verilator+seed+23 $(TOP_RUN)
-# Known failure: the first-error capture of an access error holds host 0 instead of the requesting host (README)
-switched_access_XFAIL := 1
 
 TOP_TESTS += switched_same_line
 switched_same_line_BUILD := switched

@@ -35,8 +35,6 @@ direct_corner_history_edge_17_ARGS  := +test=history_edge +edge=17 +verilator+se
 TOP_TESTS += direct_corner_refresh_lat_wait
 direct_corner_refresh_lat_wait_BUILD := direct
 direct_corner_refresh_lat_wait_ARGS  := +test=refresh_lat_wait +verilator+seed+3201 $(TOP_RUN)
-# Known failure: a latency-class read waits for a non-urgent same-bank refresh until it turns urgent (about 3,500 cycles)
-direct_corner_refresh_lat_wait_XFAIL := 1
 
 TOP_TESTS += direct_corner_drain_hit
 direct_corner_drain_hit_BUILD := direct
@@ -121,8 +119,6 @@ direct_corner_page_close_XFAIL := 1
 TOP_TESTS += direct_corner_error_log
 direct_corner_error_log_BUILD := direct
 direct_corner_error_log_ARGS  := +test=error_log +verilator+seed+3601 $(TOP_RUN)
-# Known failure: the ERR_SCRUB register at 0x0524 answers PSLVERR
-direct_corner_error_log_XFAIL := 1
 
 # ---- Counterexamples of the protocol models ----
 TOP_TESTS += direct_model_t1

@@ -19,11 +19,7 @@ switched_scrub_collide_XFAIL := 1
 TOP_TESTS += direct_scrub_owned
 direct_scrub_owned_BUILD := direct
 direct_scrub_owned_ARGS  := +test=scrub_owned +verilator+seed+33 $(TOP_RUN)
-# Known failure: not yet seen to pass; its first run was stopped with scrub held behind the clears
-direct_scrub_owned_XFAIL := 1
 
 TOP_TESTS += switched_scrub_owned
 switched_scrub_owned_BUILD := switched
 switched_scrub_owned_ARGS  := +test=scrub_owned +verilator+seed+34 $(TOP_RUN)
-# Known failure: not yet seen to pass; not run yet
-switched_scrub_owned_XFAIL := 1

@@ -14,8 +14,6 @@ switched_pool_lane1_ARGS  := +test=pool_lane1 +verilator+seed+32 $(TOP_RUN)
 TOP_TESTS += switched_pool_spread
 switched_pool_spread_BUILD := switched
 switched_pool_spread_ARGS  := +test=pool_spread +verilator+seed+33 $(TOP_RUN)
-# Known failure: the agent ends with 33 tags in use after the drain, cause not yet found
-switched_pool_spread_XFAIL := 1
 
 # ---- Access error found at admission ----
 TOP_TESTS += direct_access_admission
