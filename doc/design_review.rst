@@ -104,8 +104,8 @@ Each was checked against the design as built.
           read answer a new request                    corruption  tracker entry of the old generation is left  flag), ``direct_corner_reset_twice``,
                                                                                                                 ``switched_corner_reset_twice``
 
-   R2-6   A write to an uncleared region delays a      Target      Fixed. The write is parked while its region  ``direct_held_write_lat``. Listed in the
-          latency-class read of the same host by over  miss        is cleared, reads of other lines pass it,    README known issues
+   R2-6   A write to an uncleared region delays a      Target      Fixed. The write is parked while its region  ``direct_held_write_lat``,
+          latency-class read of the same host by over  miss        is cleared, reads of other lines pass it,    ``direct_held_write_bw``, ``qos``
           500 cycles                                               and a read of its line waits and takes its
                                                                    data
    =====  ===========================================  ==========  ===========================================  ==========================================
@@ -132,22 +132,22 @@ tests are top-level tests of the direct build.
    =====  ===========================================  ==========  ===========================================  ==========================================
    ID     Failing case                                 Severity    Fix                                          Covered by
    =====  ===========================================  ==========  ===========================================  ==========================================
-   R3-1   Host 0 writes to region 4,000 of its         Hang        The design answers the held write and the    ``direct_corner_release_held``
-          Clearing extent E, and the write is held                 requests behind it, so only the
-          while the demanded region is cleared.                    specification is open. It must state that
-          Firmware releases E before the region's                  a held write whose extent leaves Clearing
-          1,024 zero writes are admitted. The clear                goes back to stage B, whose recheck
-          stops, so the region is never cleared, the               answers ACCESS
+   R3-1   Host 0 writes to region 4,000 of its         Hang        Fixed. A write parked on an extent that      ``direct_corner_release_held``, ``qos``
+          Clearing extent E, and the write is held                 leaves its clear slot (Release, or Reassign
+          while the demanded region is cleared.                    while the slot is reserved) goes back to
+          Firmware releases E before the region's                  stage B, whose recheck answers ACCESS, and
+          1,024 zero writes are admitted. The clear                the requests behind it go on (interface
+          stops, so the region is never cleared, the               specification, sections 4 and 6)
           held write is never rechecked, and every
           later request of host 0 in that class waits
           behind it. After a Reassign the held write
           waits for the new owner's clear instead,
           up to 7 ms
-   R3-2   Four extents are Clearing and firmware       Minor       Open. The specification must say whether     ``direct_corner_clear_slots``
-          reassigns one of them to another host. The               a Reassign of a Clearing extent keeps its
-          specification refuses an Add or Reassign                 slot. The test expects OK, because the
-          that needs a fifth slot, and the protocol                extent already holds a slot and needs no
-          models reserve the slot when a Reassign is               fifth one, and the design answers OK
+   R3-2   Four extents are Clearing and firmware       Minor       Fixed in the specification. A Reassign of    ``direct_corner_clear_slots``,
+          reassigns one of them to another host. The               a Clearing extent keeps its slot and ends    ``decode_extent``
+          specification refuses an Add or Reassign                 OK, and the clear restarts for the new
+          that needs a fifth slot, and the protocol                owner (interface specification, section 6)
+          models reserve the slot when a Reassign is
           accepted, so whether the command ends OK or
           BUSY is not defined
    R3-3   The extent model still has one clear         Unchecked   None in the design. The extent model needs   No model run covers it.
