@@ -160,12 +160,10 @@ an open-row hit bit, set from the allocate lookup and again when the ready vecto
 first shows an ACT to its bank.
 
 Reads go first-ready first-come, with latency-class reads ahead of every other
-request and reads past their age cap ahead of row hits. Among the rest, column
-candidates away from the bank groups of the last column commands go first, so that
-tCCD_L, tCCD_L_WR and tWTR_L rarely stall the bus. Writes drain between two
+request and reads past their age cap ahead of row hits. Writes drain between two
 watermarks, go when no read is ready, and are forced past their own age cap or
-while a release drains. Rows close on an
-adaptive timer or by auto-precharge when no queued entry hits the row.
+while a release drains. Rows close on an adaptive timer or by auto-precharge when
+no queued entry hits the row.
 
 The refresh engine earns credit per rank and issues same-bank refreshes one bank
 index at a time, choosing an index where no latency-class read waits. The firmware

@@ -92,31 +92,8 @@ module epm_sched
   epm_bank_ref_t                               last_close;
   epm_bank_ref_t [NEAR_ROW-1:0]                near_row;
   epm_bank_ref_t [NEAR_COL-1:0]                near_col;
-  epm_bank_ref_t [RECENT_COL-1:0]              recent_col;
 
   assign near_col = {last_row, last_close};
-
-  // ---- Refresh targets ----
-  // The refresh request arrives late in the cycle, so its bank indices hold
-  // host picks from the next cycle on. The refresh pick itself reads the
-  // request as it stands.
-  epm_lat_wait_t ref_target_r;
-  logic          ref_urgent_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ref_target_r <= '0;
-      ref_urgent_r <= 1'b0;
-    end else begin
-      for (int r = 0; r < RANKS; r++) begin
-        for (int i = 0; i < BANKS_PER_BG; i++) begin
-          ref_target_r[r*BANKS_PER_BG+i] <= i_ref_req.valid && (i_ref_req.rank == 1'(r)) &&
-              (!i_ref_req.same_bank || (i_ref_req.bank == BANK_W'(i)));
-        end
-      end
-      ref_urgent_r <= i_ref_req.urgent;
-    end
-  end
 
   // ---- Bank views ----
   // The queues read a few bits per bank from the ready vector, and the slots
@@ -168,9 +145,7 @@ module epm_sched
       .i_bank         (i_bank),
       .i_near_row     (near_row),
       .i_near_col     (near_col),
-      .i_recent_col   (recent_col),
-      .i_ref_target   (ref_target_r),
-      .i_ref_urgent   (ref_urgent_r),
+      .i_ref_req      (i_ref_req),
       .i_pause        (i_fw_pause),
       .i_col_may_issue(!col_last),
       .o_valid        (rd_valid),
@@ -201,9 +176,7 @@ module epm_sched
       .i_bank         (i_bank),
       .i_near_row     (near_row),
       .i_near_col     (near_col),
-      .i_recent_col   (recent_col),
-      .i_ref_target   (ref_target_r),
-      .i_ref_urgent   (ref_urgent_r),
+      .i_ref_req      (i_ref_req),
       .i_pause        (i_fw_pause),
       .i_col_may_issue(!col_last),
       .o_valid        (wr_valid),
@@ -402,7 +375,6 @@ module epm_sched
       .o_hold         (bank_hold),
       .o_last_row     (last_row),
       .o_last_close   (last_close),
-      .o_recent_col   (recent_col),
       .o_act_seen     (act_seen),
       .o_act_bank     (act_bank),
       .o_act_row      (act_row)

@@ -39,7 +39,6 @@ module epm_sched_issue
     output logic          [BANKS-1:0] o_hold,
     output epm_bank_ref_t             o_last_row,
     output epm_bank_ref_t             o_last_close,
-    output epm_bank_ref_t [RECENT_COL-1:0] o_recent_col,
 
     // Row that the ready vector shows open for the first time this cycle
     output logic                 o_act_seen,
@@ -140,10 +139,6 @@ module epm_sched_issue
       o_hold <= bank_onehot(o_row_cmd) | bank_onehot(o_col_cmd) | bank_onehot(row_hist_r[0]) |
           bank_onehot(col_hist_r[0]);
     end
-  end
-
-  for (genvar back = 0; back < RECENT_COL; back++) begin : g_recent
-    assign o_recent_col[back] = epm_bank_ref(col_hist_r[back].valid, col_hist_r[back].cmd);
   end
 
   assign o_last_row   = epm_bank_ref(bank_command(row_hist_r[0]), row_hist_r[0].cmd);
@@ -267,7 +262,7 @@ module epm_sched_issue
   always_comb begin
     row_cmd[SPECIAL]    = i_special.cmd;
     row_base[SPECIAL]   = i_special.slot;
-    row_valid[SPECIAL]  = i_special.valid;
+    row_valid[SPECIAL]  = i_special.valid && special_live;
     row_cmd[RD_ROW]     = i_rd_row.cmd;
     row_base[RD_ROW]    = i_rd_row.slot;
     row_valid[RD_ROW]   = i_rd_row.valid && !i_rd_row.lat;
@@ -325,35 +320,26 @@ module epm_sched_issue
   // Urgent refresh and firmware, latency-class reads, other refresh steps,
   // aged entries, then reads and writes in drain order, then page closes.
   // The order is worked out for every column place alongside the column
-  // pick, which then selects one. The refresh request arrives late in the
-  // cycle, so the order is also worked out with and without the refresh or
-  // firmware pick, and its liveness selects last.
+  // pick, which then selects one.
   localparam int ORDER = 7;
 
   logic       row_turn_r;
-  logic [2:0] live_index  [COL_PLACES];
-  logic       live_go     [COL_PLACES];
-  logic [2:0] dead_index  [COL_PLACES];
-  logic       dead_go     [COL_PLACES];
+  logic [2:0] place_index [COL_PLACES];
+  logic       place_go    [COL_PLACES];
   logic       rd_row_aged;
   logic       wr_row_aged;
   logic       row_go;
+  logic [2:0] order_index;
   logic [2:0] row_pick;
-  logic       live_row_go;
-  logic       dead_row_go;
-  logic [2:0] live_pick;
-  logic [2:0] dead_pick;
 
   for (genvar place = 0; place < COL_PLACES; place++) begin : g_order
     logic             ok          [ROW_CANDS];
     logic             rd_aged;
     logic             wr_aged;
     logic             write_first;
-    logic [ORDER-1:0] live_req;
-    logic [ORDER-1:0] dead_req;
+    logic [ORDER-1:0] order_req;
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [ORDER-1:0] live_grant;
-    logic [ORDER-1:0] dead_grant;
+    logic [ORDER-1:0] order_grant;
     /* verilator lint_on UNUSEDSIGNAL */
 
     for (genvar c = 0; c < ROW_CANDS; c++) begin : g_cand
@@ -370,7 +356,7 @@ module epm_sched_issue
       else write_first = i_write_first;
     end
 
-    assign live_req = {
+    assign order_req = {
       ok[PAGE_ROW],
       ok[WR_ROW],
       ok[RD_ROW],
@@ -379,46 +365,32 @@ module epm_sched_issue
       ok[LAT_ROW],
       ok[SPECIAL] && (i_special.urgent || i_special.from_fw)
     };
-    assign dead_req = live_req & ~ORDER'(7'b0000101);
 
     epm_pick_first #(
         .N(ORDER)
-    ) u_live_order (
-        .i_req  (live_req),
-        .o_grant(live_grant),
-        .o_index(live_index[place]),
-        .o_valid(live_go[place])
-    );
-
-    epm_pick_first #(
-        .N(ORDER)
-    ) u_dead_order (
-        .i_req  (dead_req),
-        .o_grant(dead_grant),
-        .o_index(dead_index[place]),
-        .o_valid(dead_go[place])
+    ) u_row_order (
+        .i_req  (order_req),
+        .o_grant(order_grant),
+        .o_index(place_index[place]),
+        .o_valid(place_go[place])
     );
   end
 
-  function automatic logic [2:0] order_cand(input logic [2:0] index);
-    case (index)
-      3'd1:    return 3'(LAT_ROW);
-      3'd3:    return 3'(WR_ROW);
-      3'd4:    return 3'(RD_ROW);
-      3'd5:    return 3'(WR_ROW);
-      3'd6:    return 3'(PAGE_ROW);
-      default: return 3'(SPECIAL);
-    endcase
-  endfunction
-
-  assign live_row_go = live_go[col_place];
-  assign dead_row_go = dead_go[col_place];
-  assign live_pick   = order_cand(live_index[col_place]);
-  assign dead_pick   = order_cand(dead_index[col_place]);
-  assign row_go      = special_live ? live_row_go : dead_row_go;
-  assign row_pick    = special_live ? live_pick : dead_pick;
+  assign order_index = place_index[col_place];
+  assign row_go      = place_go[col_place];
   assign rd_row_aged = row_ok[RD_ROW] && i_rd_row.aged;
   assign wr_row_aged = row_ok[WR_ROW] && i_wr_row.aged;
+
+  always_comb begin
+    case (order_index)
+      3'd1:    row_pick = 3'(LAT_ROW);
+      3'd3:    row_pick = 3'(WR_ROW);
+      3'd4:    row_pick = 3'(RD_ROW);
+      3'd5:    row_pick = 3'(WR_ROW);
+      3'd6:    row_pick = 3'(PAGE_ROW);
+      default: row_pick = 3'(SPECIAL);
+    endcase
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -430,26 +402,6 @@ module epm_sched_issue
   end
 
   // ---- Outputs ----
-  function automatic epm_sched_cmd_t row_out(input logic go, input logic [2:0] pick);
-    epm_sched_cmd_t out;
-    out       = '0;
-    out.valid = go;
-    out.slot  = row_slot[pick][1:0];
-    out.cmd   = row_cmd[pick];
-    case (pick)
-      3'(RD_ROW), 3'(LAT_ROW): begin
-        out.is_write = 1'b0;
-        out.index    = i_rd_row.index;
-      end
-      3'(WR_ROW): begin
-        out.is_write = 1'b1;
-        out.index    = i_wr_row.index;
-      end
-      default: ;
-    endcase
-    return out;
-  endfunction
-
   always_comb begin
     o_col_cmd          = '0;
     o_col_cmd.valid    = col_go;
@@ -459,7 +411,21 @@ module epm_sched_issue
     o_col_cmd.is_write = col.is_write;
     o_col_cmd.index    = col.index;
 
-    o_row_cmd = special_live ? row_out(live_row_go, live_pick) : row_out(dead_row_go, dead_pick);
+    o_row_cmd          = '0;
+    o_row_cmd.valid    = row_go;
+    o_row_cmd.slot     = row_slot[row_pick][1:0];
+    o_row_cmd.cmd      = row_cmd[row_pick];
+    case (row_pick)
+      3'(RD_ROW), 3'(LAT_ROW): begin
+        o_row_cmd.is_write = 1'b0;
+        o_row_cmd.index    = i_rd_row.index;
+      end
+      3'(WR_ROW): begin
+        o_row_cmd.is_write = 1'b1;
+        o_row_cmd.index    = i_wr_row.index;
+      end
+      default: ;
+    endcase
   end
 
   assign o_ref_done = row_go && (row_pick == 3'(SPECIAL)) && !i_special.from_fw &&

@@ -97,7 +97,6 @@ package epm_sched_pkg;
 
   localparam int NEAR_ROW = 5;
   localparam int NEAR_COL = 2;
-  localparam int RECENT_COL = HISTORY - 1;
 
   // Refresh or firmware command ready for the row slot
   typedef struct packed {

@@ -32,9 +32,7 @@ module epm_sched_queue
     /* verilator lint_on UNUSEDSIGNAL */
     input epm_bank_ref_t [NEAR_ROW-1:0] i_near_row,
     input epm_bank_ref_t [NEAR_COL-1:0] i_near_col,
-    input epm_bank_ref_t [RECENT_COL-1:0] i_recent_col,
-    input epm_lat_wait_t                i_ref_target,
-    input logic                         i_ref_urgent,
+    input epm_ref_req_t                 i_ref_req,
     input logic                         i_pause,
     input logic                         i_col_may_issue,
 
@@ -176,7 +174,6 @@ module epm_sched_queue
   logic [N-1:0] pre_allow;
   logic [N-1:0] col_mask;
   logic [N-1:0] row_mask;
-  logic [N-1:0] recent;
   logic [N-1:0] base;
 
   for (genvar e = 0; e < N; e++) begin : g_mask
@@ -188,9 +185,10 @@ module epm_sched_queue
     assign rank = entry_r[e].bank_id[BANK_ID_W-1];
     assign index = entry_r[e].bank_id[BANK_W-1:0];
 
-    assign target[e] = i_ref_target[{rank, index}];
-    assign act_block[e] = target[e] && (IS_WRITE || i_ref_urgent || !entry_r[e].lat);
-    assign col_block[e] = target[e] && (IS_WRITE || i_ref_urgent);
+    assign target[e] = i_ref_req.valid && (rank == i_ref_req.rank) &&
+        (!i_ref_req.same_bank || (index == i_ref_req.bank));
+    assign act_block[e] = target[e] && (IS_WRITE || i_ref_req.urgent || !entry_r[e].lat);
+    assign col_block[e] = target[e] && (IS_WRITE || i_ref_req.urgent);
     assign pre_allow[e] = pre_free_r[e] || entry_r[e].lat || aged_r[e];
 
     // Banks of the last cycle's commands and of the final-stage candidates
@@ -200,18 +198,6 @@ module epm_sched_queue
     for (genvar n = 0; n < NEAR_COL; n++) begin : g_near_col
       assign near_col[n] = i_near_col[n].valid && (i_near_col[n].bank == entry_r[e].bank_id);
     end
-
-    // Bank groups of the column commands that the ready vector does not
-    // show yet, and of this queue's own candidate if it may issue now
-    logic [RECENT_COL:0] group;
-
-    for (genvar n = 0; n < RECENT_COL; n++) begin : g_recent
-      assign group[n] = i_recent_col[n].valid &&
-          (i_recent_col[n].bank[BANK_ID_W-1:BANK_W] == entry_r[e].bank_id[BANK_ID_W-1:BANK_W]);
-    end
-    assign group[RECENT_COL] = o_col_cand.valid && i_col_may_issue &&
-        ({o_col_cand.cmd.rank, o_col_cand.cmd.bg} == entry_r[e].bank_id[BANK_ID_W-1:BANK_W]);
-    assign recent[e] = (group != '0);
 
     assign col_mask[e] = (near_col != '0) ||
         (o_col_cand.valid && i_col_may_issue && (o_col_cand.index == ENTRY_W'(e)));
@@ -227,14 +213,8 @@ module epm_sched_queue
   logic         col_found;
 
   assign col_req = base & col_rdy_r & ~col_block & ~col_mask;
-  // Latency class, then aged entries, then entries away from the bank groups
-  // that recent column commands hold for tCCD_L, tCCD_L_WR or tWTR_L
-  always_comb begin
-    if ((col_req & o_lat) != '0) col_first = col_req & o_lat;
-    else if ((col_req & aged_r) != '0) col_first = col_req & aged_r;
-    else if ((col_req & ~recent) != '0) col_first = col_req & ~recent;
-    else col_first = col_req;
-  end
+  assign col_first = ((col_req & o_lat) != '0) ? (col_req & o_lat) :
+      (((col_req & aged_r) != '0) ? (col_req & aged_r) : col_req);
 
   epm_age_matrix #(
       .N(N)
