@@ -42,9 +42,17 @@ module epm_cover_host
   c_host_first_access : cover property (@(posedge i_clk) $rose(i_rst_n) ##1 i_req_valid);
 
   // ---- Reserved status ----
-  // ABORT is reserved and never sent, so it is an assertion, not a cover point
+  // ABORT is reserved and never sent, so it is an assertion, not a cover point.
+  // The lane starts from random state, so it is checked from the first reset on.
+  bit reset_seen_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen_r <= 1'b1;
+  end
+
   a_no_abort :
-  assert property (@(posedge i_clk) i_rsp_valid |-> (i_rsp_msg.status != STS_ABORT))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+    i_rsp_valid |-> (i_rsp_msg.status != STS_ABORT))
   else $error("epm_cover_host: response with the reserved ABORT status");
 
 endmodule
