@@ -62,7 +62,7 @@ issues): they run and print their result, but their failure alone does not fail 
 
 `make model` runs the protocol models with rumur. `make synth` runs unit-by-unit
 synthesis and pre-layout timing with the OpenROAD flow in `$FLOW_HOME`. One scheduler
-mapped to about 270,000 cells before this round, so the whole top was synthesized unit
+mapped to about 270,000 cells before the pick table, so the whole top was synthesized unit
 by unit from one config and SDC, each unit's ports constrained as the top drives them.
 Neither target runs in CI, and `make pnr` does not exist yet.
 
@@ -106,17 +106,16 @@ on the testbench's DDR5 model, with the test that measured it. Every test runs u
 | Background clear under saturating reads, minimum rate 128 per 1,024 cycles | within 10% | 1,014 of 1,024 expected | `direct_clear_rate` |
 | Core clock | 600 MHz | not met before layout (see known issues) | `make synth` |
 
-Pre-layout synthesis at the slow corner (`make synth`, one run per unit on the code of
-this round) gave the figures below. Units not listed did not finish on the shared
-machine of this round.
+Pre-layout synthesis at the slow corner (`make synth`, one run per unit) gave the
+figures below. Units not listed did not finish on the shared build machine.
 
 | Unit (build) | Cells | Area (um2) | Worst setup slack | Worst path |
 |---|---|---|---|---|
-| sched (direct), before this round | 272,636 | 27,456 | -360 ps | `i_ref_req[2]` to `o_row_cmd[49]` |
+| sched (direct), before the pick table | 272,636 | 27,456 | -360 ps | `i_ref_req[2]` to `o_row_cmd[49]` |
 | sched (direct), pick table | 98,246 | 11,544 | -387 ps | `i_ref_req[2]` to `o_row_cmd[51]` |
 | bank_timing (direct) | 85,858 | 10,521 | +56 ps | `i_cfg[15]` to `timeout_r[6]` of bank 28 |
 | refresh (direct) | 4,362 | 574 | +641 ps | `i_cfg[1]` to `o_ref_req[0]` |
-| qos (direct) | 97,423 | 15,927 | -920 ps | `i_qos_global[32]` to `below_two_r[2]` |
+| qos (direct), before its last admission changes | 97,423 | 15,927 | -920 ps | `i_qos_global[32]` to `below_two_r[2]` |
 | datapath (direct) | 24,902 | not reported | +686 ps | register to register |
 | scrub (direct) | 6,652 | not reported | +700 ps | register to register |
 | regs (direct) | 44,716 | not reported | +919 ps | register to register |
@@ -129,7 +128,7 @@ Other results of the last runs are below.
 | `make test` | 126 tests: 108 passed and 18 known failures, 0 failed. 92 CPU-minutes, 23 minutes on 8 cores shared with `make mutants`. The 30 tests that had tripped a start-up false alarm of the new ABORT assertion were rerun on rebuilt binaries after its fix |
 | `make elab` | No latch, loop, undriven or multiply driven net in either build |
 | `make lint` | Verilator `-Wall` and slang clean on both builds, waivers in `rtl/lint/waivers.vlt` |
-| `make coverage` | Not completed in this round, see known issues |
+| `make coverage` | Not completed yet, see known issues |
 | `make formal` | `extent_mgr`: no failure in a bounded check of depth 13. `cdc_fifo`: a counterexample, see known issues |
 | `make mutants` | 31 rows, one of them gone (M30, its line was rewritten), 30 live: 25 killed, 5 survive and are listed in `dv/mutants/known.tsv` (M18, M21, M22, M25, M33). 56 CPU-minutes, 15 minutes on 8 cores shared with `make test` |
 | `make model` | Not rerun after the four clear slots; the extent model does not yet hold them (design review R3-3) |
@@ -140,7 +139,7 @@ Each line below is a missed target, a test that fails, a feature not yet built o
 weakness found while building the block. A release needs every one of them closed.
 
 - Random-read bandwidth misses the specification's 80% target at 77.7% of peak
-  (`direct_bandwidth`, refresh on), after two rounds of work (13.7% before this round).
+  (`direct_bandwidth`, refresh on), after two attempts (13.7% after the first).
 - The latency-class bounds are missed in the direct build. With same-bank refresh the
   99.9th percentile is 80.4 cycles over idle against the limit of 80
   (`direct_lat_load_same_bank`). With the temperature flag and with all-bank refresh
@@ -183,15 +182,15 @@ weakness found while building the block. A release needs every one of them close
   test or of the design, not yet decided.
 - Timing at 600 MHz is not closed before layout (`make synth`). QoS misses by 920 ps
   into registers and 588 ps between registers (`i_qos_global[32]` and
-  `o_adm_req[124]` to `below_two_r[2]`), after two rounds of work. The scheduler with
+  `o_adm_req[124]` to `below_two_r[2]`), after two attempts. The scheduler with
   the pick table misses by 387 ps input to output, 203 ps into registers and 105 ps
   register to output, and meets 600 MHz between registers (+195 ps). A change that
   registered the refresh targets for these paths raised the idle read latency and was
   taken out. The tracker, host port, extent manager, decoder and PHY interface did not
-  finish synthesis in this round (runs stopped for memory or after 50 minutes in ABC).
+  finish synthesis (runs stopped for memory or after 50 minutes in ABC).
 - `make pnr` does not exist yet, and the gate-level check of the synthesized netlist
   has not been run.
-- `make coverage` did not complete a run in this round, so its line, branch and cover
+- `make coverage` has not completed a run on this code, so its line, branch and cover
   point figures are not known yet. It reruns every test on builds of its own, because
   coverage builds change how Verilator settles the loops it flags as UNOPTFLAT in
   `epm_pick_first` and `epm_phy_if`. `.ci/run` lists it as a known failure.
