@@ -80,7 +80,7 @@ level. Unit tests exist for every unit.
 | Ingress QoS | Pools, per-host queues per class, token buckets, cap mode, latency class first, two-stage admission with the empty bypass, reservations, background clear on idle capacity plus a minimum rate, load hints. Tested at the top level (`direct_qos_tokens`, `direct_shadow_commit`, `direct_clear_*`, `direct_held_write_*`) |
 | Tracker | 256 entries, write-after-write, read-after-write forwarding, write-after-read vector, stage-B recheck with the host address kept for error capture, one response per entry, port generations |
 | Scheduler and timing | Two-cycle selection against a pick table folded one cycle ahead, every listed DDR5 timing including tCCD_L_WR and tREFSBRD, write drain, age caps, adaptive page close. Age caps, drain and page close have known failures at the top level |
-| Refresh | All-bank and same-bank modes, postponement, urgency, temperature rate, steering, firmware command queue. Tested at the top level (`direct_corner_refresh_*`, `direct_corner_fw_queue`) |
+| Refresh | All-bank and same-bank modes, postponement, urgency, temperature rate, steering, firmware command queue. Tested at the top level (`direct_corner_refresh_*`, `direct_corner_fwq_traffic`) |
 | Data path | Write and read buffers, (40,32) SEC-DED per beat, correction stage, poison, forward copies, each ECC report tied to the read that took the line |
 | PHY interface | Slot packing, write-data and read-enable timing from programmed latencies, read alignment |
 | Scrub and error log | Patrol walker over owned lines only, scrub detection counters, saturating counters, first-error capture, interrupt causes. Owned-line walk and error log tested at the top level (`direct_scrub_owned`, `switched_scrub_owned`, `direct_corner_error_log`); the scrub collision and DR-02 tests are known failures |
