@@ -63,8 +63,8 @@ issues): they run and print their result, but their failure alone does not fail 
 `make model` runs the protocol models with rumur. `make synth` runs unit-by-unit
 synthesis and pre-layout timing with the OpenROAD flow in `$FLOW_HOME`. One scheduler
 mapped to about 270,000 cells before the pick table, so the whole top was synthesized unit
-by unit from one config and SDC, each unit's ports constrained as the top drives them.
-Neither target runs in CI, and `make pnr` does not exist yet.
+by unit from one config and SDC, with 30% of the clock period as input and output delay
+on every unit port. Neither target runs in CI, and `make pnr` does not exist yet.
 
 ## Features
 
