@@ -10,6 +10,45 @@ package epm_decode_pkg;
   localparam int LINE_OFFSET_W = 6;
   localparam int DLINE_W = DADDR_W - LINE_OFFSET_W;
 
+  // ---- Device address map ----
+  // The interleave and bank hash live here only, so that the forward map and
+  // its inverse for error capture cannot drift apart.
+  localparam int EXT_OFFSET_W = 28;
+
+  typedef struct packed {
+    logic [SC_W-1:0]     sc;
+    epm_dram_addr_t      dram;
+    logic [REGION_W-1:0] region;
+  } epm_dram_fields_t;
+
+  function automatic epm_dram_fields_t epm_dram_fields(logic [DLINE_W-1:0] line);
+    logic             [DADDR_W-1:LINE_OFFSET_W] daddr;
+    epm_dram_fields_t                           fields;
+    daddr            = line;
+    fields.sc        = daddr[9:8];
+    fields.dram.col  = {daddr[13:10], daddr[7:6]};
+    fields.dram.bank = daddr[15:14] ^ daddr[21:20];
+    fields.dram.bg   = daddr[18:16] ^ daddr[24:22];
+    fields.dram.rank = daddr[19];
+    fields.dram.row  = daddr[36:20];
+    fields.region    = daddr[27:16];
+    return fields;
+  endfunction
+
+  // Byte offset within the extent (bits 27:6) rebuilt from the DRAM fields
+  function automatic logic [EXT_OFFSET_W-1:LINE_OFFSET_W] epm_extent_offset(logic [SC_W-1:0] sc,
+                                                                            epm_dram_addr_t dram);
+    logic [EXT_OFFSET_W-1:LINE_OFFSET_W] offset;
+    offset[7:6]   = dram.col[1:0];
+    offset[9:8]   = sc;
+    offset[13:10] = dram.col[5:2];
+    offset[15:14] = dram.bank ^ dram.row[1:0];
+    offset[18:16] = dram.bg ^ dram.row[4:2];
+    offset[19]    = dram.rank;
+    offset[27:20] = dram.row[7:0];
+    return offset;
+  endfunction
+
   // ---- Clear engine ----
   localparam int REGION_LINE_W = 10;
   localparam int SLOT_W = $clog2(CLEAR_SLOTS);

@@ -12,20 +12,12 @@ module epm_dram_map
     output logic           [REGION_W-1:0] o_region
 );
 
-  // ---- Byte address fields ----
-  logic [DADDR_W-1:0] daddr;
-  logic [LINE_OFFSET_W-1:0] unused_offset;
-
-  assign daddr         = {i_line, LINE_OFFSET_W'(0)};
-  assign unused_offset = daddr[LINE_OFFSET_W-1:0];
-
   // ---- Interleave and bank hash ----
-  assign o_sc          = daddr[9:8];
-  assign o_dram.col    = {daddr[13:10], daddr[7:6]};
-  assign o_dram.bank   = daddr[15:14] ^ daddr[21:20];
-  assign o_dram.bg     = daddr[18:16] ^ daddr[24:22];
-  assign o_dram.rank   = daddr[19];
-  assign o_dram.row    = daddr[36:20];
-  assign o_region      = daddr[27:16];
+  epm_dram_fields_t fields;
+
+  assign fields   = epm_dram_fields(i_line);
+  assign o_sc     = fields.sc;
+  assign o_dram   = fields.dram;
+  assign o_region = fields.region;
 
 endmodule

@@ -4,6 +4,7 @@
 
 module epm_tracker
   import epm_pkg::*;
+  import epm_decode_pkg::*;
 #(
     parameter int NLANES = 4
 ) (
@@ -65,18 +66,9 @@ module epm_tracker
   // extent, so they are rebuilt from the DRAM fields. Bits 41:22 travel with
   // the request.
   function automatic epm_haddr_t host_line(epm_dec_req_t req);
-    logic [27:6] offset;
-    logic        unused_bits;
-
-    unused_bits   = ^req;
-    offset[7:6]   = req.dram.col[1:0];
-    offset[9:8]   = req.sc;
-    offset[13:10] = req.dram.col[5:2];
-    offset[15:14] = req.dram.bank ^ req.dram.row[1:0];
-    offset[18:16] = req.dram.bg ^ req.dram.row[4:2];
-    offset[19]    = req.dram.rank;
-    offset[27:20] = req.dram.row[7:0];
-    return {req.haddr_high, offset};
+    logic unused_bits;
+    unused_bits = ^req;
+    return {req.haddr_high, epm_extent_offset(req.sc, req.dram)};
   endfunction
 
   // ---- Stage B checks ----
