@@ -149,8 +149,6 @@ package epm_pkg;
   } epm_extcmd_t;
 
   // ---- Decoded request ----
-  // same_line marks a host read of the line of the last write of its host and
-  // class, set as the read enters the ingress pool.
   typedef enum logic [1:0] {
     SRC_HOST  = 2'd0,
     SRC_CLEAR = 2'd1,
@@ -174,6 +172,7 @@ package epm_pkg;
     epm_extent_id_t        extent;
     logic [REGION_W-1:0]   region;
     logic                  uncleared;
+    // Read of the line of the last write of its host and class, set at pool entry
     logic                  same_line;
     // Host address bits 47:28, for error capture after decode
     logic [HOST_EXT_W-1:0] haddr_high;
