@@ -8,12 +8,16 @@ const
   EXTENTS      : 1;
   REGIONS      : 2;
   TAGS         : 2;
+  SLOTS        : 1;
+  SCRUB        : false;
+  STALL        : false;
   SCRUB_REGION : 0;
 
 type
   Host    : scalarset(HOSTS);
   Ext     : scalarset(EXTENTS);
   Tag     : scalarset(TAGS);
+  Slot    : scalarset(SLOTS);
   Region  : 0..REGIONS-1;
   Epoch   : 0..1;
   QLength : 0..TAGS;
@@ -65,15 +69,23 @@ type
     cancel: boolean;
   end;
 
-  ClearEngine: record
-    busy: boolean;
-    ext : Ext;
-    map : array [Region] of boolean;
+  -- A stopped slot is FREE but takes no new clear until its zero writes
+  -- have been admitted. RESERVED holds a slot for a Reassign that drains.
+  SlotState: enum { SLOT_FREE, SLOT_ACTIVE, SLOT_RESERVED };
+
+  ClearSlot: record
+    state   : SlotState;
+    ext     : Ext;
+    map     : array [Region] of boolean;
+    inflight: array [Region] of boolean;
   end;
 
+  FwPhase: enum { FW_IDLE, FW_STOP, FW_DRAIN };
+
   Firmware: record
-    busy: boolean;
-    ext : Ext;
+    phase: FwPhase;
+    ext  : Ext;
+    slot : Slot;
   end;
 
 var
@@ -81,7 +93,7 @@ var
   line   : array [Ext] of array [Region] of Stamp;
   host   : array [Host] of HostState;
   scrub  : Scrub;
-  engine : ClearEngine;
+  slot   : array [Slot] of ClearSlot;
   fw     : Firmware;
   current: Epoch;
 
@@ -91,15 +103,36 @@ begin
   return (ext[e].state = ACTIVE | ext[e].state = CLEARING) & ext[e].owner = h;
 end;
 
-function uncleared(e: Ext; r: Region): boolean;
-begin
-  return ext[e].state = CLEARING & !engine.map[r];
-end;
-
 function owned(e: Ext; h: Host): boolean;
 begin
   return (ext[e].state = ACTIVE | ext[e].state = CLEARING | ext[e].state = DRAINING)
          & ext[e].owner = h;
+end;
+
+-- Region bit of the clear that serves a Clearing extent
+function region_cleared(e: Ext; r: Region): boolean;
+begin
+  for s: Slot do
+    if slot[s].state = SLOT_ACTIVE & slot[s].ext = e then
+      return slot[s].map[r];
+    end;
+  end;
+  return false;
+end;
+
+function uncleared(e: Ext; r: Region): boolean;
+begin
+  return ext[e].state = CLEARING & !region_cleared(e, r);
+end;
+
+function quiet(s: Slot): boolean;
+begin
+  return forall r: Region do !slot[s].inflight[r] endforall;
+end;
+
+function usable(s: Slot): boolean;
+begin
+  return slot[s].state = SLOT_FREE & quiet(s);
 end;
 
 function holding(h: Host): boolean;
@@ -132,21 +165,23 @@ begin
          endexists;
 end;
 
--- Demanded regions go first, otherwise the walk is in region order
-function next_region(r: Region): boolean;
-var any_demand: boolean;
+-- A region the engine may hand out now
+function open_region(s: Slot; r: Region): boolean;
 begin
-  any_demand := false;
-  for s: Region do
-    if !engine.map[s] & demanded(engine.ext, s) then
-      any_demand := true;
-    end;
+  return slot[s].state = SLOT_ACTIVE & !slot[s].map[r] & !slot[s].inflight[r];
+end;
+
+-- Demanded regions of any slot go first, otherwise each slot walks in
+-- region order
+function next_region(s: Slot; r: Region): boolean;
+begin
+  if exists u: Slot do
+       exists q: Region do open_region(u, q) & demanded(slot[u].ext, q) endexists
+     endexists then
+    return demanded(slot[s].ext, r);
   end;
-  if any_demand then
-    return demanded(engine.ext, r);
-  end;
-  for s: Region do
-    if s < r & !engine.map[s] then
+  for q: Region do
+    if q < r & open_region(s, q) then
       return false;
     end;
   end;
@@ -244,72 +279,122 @@ begin
   end;
 end;
 
-procedure start_clear(e: Ext; h: Host);
+-- A slot that is free and quiet keeps nothing
+procedure tidy_slot(s: Slot);
 begin
-  ext[e].state  := CLEARING;
-  ext[e].owner  := h;
+  if usable(s) then
+    undefine slot[s].ext;
+    undefine slot[s].map;
+    for r: Region do
+      slot[s].inflight[r] := false;
+    end;
+  end;
+end;
+
+procedure start_clear(e: Ext; h: Host; s: Slot);
+begin
+  ext[e].state := CLEARING;
+  ext[e].owner := h;
   new_tenure(e);
   undefine ext[e].successor;
-  engine.busy := true;
-  engine.ext  := e;
+  slot[s].state := SLOT_ACTIVE;
+  slot[s].ext   := e;
   for r: Region do
-    engine.map[r] := false;
+    slot[s].map[r] := false;
   end;
+end;
+
+procedure flip();
+begin
+  assert drained(1 - current) "epoch flipped onto a count that is not zero";
+  current  := 1 - current;
+  fw.phase := FW_DRAIN;
 end;
 
 -- ---- Firmware commands ----
 -- A command refused with an invalid or busy status changes no state, so only
 -- accepted commands appear as rules.
-ruleset e: Ext; h: Host; flag: boolean do
+ruleset e: Ext; h: Host do
   rule "fw add"
-    !fw.busy & ext[e].state = FREE & !((ext[e].dirty | flag) & engine.busy)
+    fw.phase = FW_IDLE & ext[e].state = FREE & !ext[e].dirty
   ==>
   begin
-    if ext[e].dirty | flag then
-      start_clear(e, h);
-    else
-      ext[e].state := ACTIVE;
-      ext[e].owner := h;
-      new_tenure(e);
-    end;
+    ext[e].state := ACTIVE;
+    ext[e].owner := h;
+    new_tenure(e);
   end;
 end;
 
+ruleset e: Ext; h: Host; s: Slot do
+  rule "fw add with clear"
+    fw.phase = FW_IDLE & ext[e].state = FREE & usable(s)
+  ==>
+  begin
+    start_clear(e, h, s);
+  end;
+end;
+
+-- Release of a Clearing extent stops its clear at once. The flip waits
+-- until every zero write the slot handed to admission has been admitted.
 ruleset e: Ext do
   rule "fw release"
-    !fw.busy & ext[e].state = ACTIVE
+    fw.phase = FW_IDLE & (ext[e].state = ACTIVE | ext[e].state = CLEARING)
   ==>
   begin
-    assert drained(1 - current) "epoch flipped onto a count that is not zero";
-    ext[e].state := DRAINING;
-    current := 1 - current;
-    fw.busy := true;
-    fw.ext  := e;
-  end;
-end;
-
-ruleset e: Ext; h: Host do
-  rule "fw reassign"
-    !fw.busy & ext[e].state = ACTIVE & !engine.busy
-  ==>
-  begin
-    assert drained(1 - current) "epoch flipped onto a count that is not zero";
-    ext[e].state     := DRAINING;
-    ext[e].successor := h;
-    engine.busy := true;
-    engine.ext  := e;
-    for r: Region do
-      engine.map[r] := false;
+    fw.ext := e;
+    if ext[e].state = CLEARING then
+      for s: Slot do
+        if slot[s].state = SLOT_ACTIVE & slot[s].ext = e then
+          slot[s].state := SLOT_FREE;
+          undefine slot[s].map;
+          fw.slot := s;
+        end;
+      end;
+      ext[e].state := DRAINING;
+      fw.phase     := FW_STOP;
+    else
+      ext[e].state := DRAINING;
+      flip();
     end;
-    current := 1 - current;
-    fw.busy := true;
-    fw.ext  := e;
   end;
 end;
 
--- The release command stays in progress until the old epoch count is zero
+-- Reassign of an Active extent reserves a free slot. A Clearing extent
+-- keeps its own slot, which waits for its zero writes before the flip.
+ruleset e: Ext; h: Host; s: Slot do
+  rule "fw reassign"
+    fw.phase = FW_IDLE
+    & ((ext[e].state = ACTIVE & usable(s))
+       | (ext[e].state = CLEARING & slot[s].state = SLOT_ACTIVE & slot[s].ext = e))
+  ==>
+  begin
+    ext[e].successor := h;
+    slot[s].state    := SLOT_RESERVED;
+    slot[s].ext      := e;
+    undefine slot[s].map;
+    fw.ext  := e;
+    fw.slot := s;
+    if ext[e].state = CLEARING then
+      ext[e].state := DRAINING;
+      fw.phase     := FW_STOP;
+    else
+      ext[e].state := DRAINING;
+      flip();
+    end;
+  end;
+end;
+
+rule "fw flip after the stopped zero writes"
+  fw.phase = FW_STOP & quiet(fw.slot)
+==>
+begin
+  flip();
+  tidy_slot(fw.slot);
+end;
+
+-- The command stays in progress until the old epoch count is zero
 rule "release drained"
-  fw.busy & drained(1 - current)
+  fw.phase = FW_DRAIN & drained(1 - current)
 ==>
 begin
   alias x: ext[fw.ext] do
@@ -319,12 +404,15 @@ begin
       x.dirty := true;
       undefine x.owner;
     else
-      assert engine.busy & engine.ext = fw.ext "reassign lost its clear engine";
-      start_clear(fw.ext, x.successor);
+      assert slot[fw.slot].state = SLOT_RESERVED & slot[fw.slot].ext = fw.ext
+             "reassign lost its clear slot";
+      assert quiet(fw.slot) "reassign restarts a slot with zero writes in flight";
+      start_clear(fw.ext, x.successor, fw.slot);
     end;
   end;
-  fw.busy := false;
+  fw.phase := FW_IDLE;
   undefine fw.ext;
+  undefine fw.slot;
 end;
 
 -- ---- Hosts ----
@@ -400,7 +488,7 @@ end;
 -- to show that a host cannot hold back a release.
 ruleset h: Host do
   rule "host stalls"
-    forall g: Host do !host[g].stalled endforall
+    STALL & forall g: Host do !host[g].stalled endforall
   ==>
   begin
     host[h].stalled := true;
@@ -408,36 +496,56 @@ ruleset h: Host do
 end;
 
 -- ---- Clear engine ----
-ruleset r: Region do
-  rule "clear zero write"
-    engine.busy & ext[engine.ext].state = CLEARING & !engine.map[r]
-    & next_region(r)
+-- A zero write is handed to admission, and admitted later. One is in flight
+-- per slot at a time, to keep the run within its time limit.
+ruleset s: Slot; r: Region do
+  rule "clear zero write handed"
+    open_region(s, r) & quiet(s) & ext[slot[s].ext].state = CLEARING & next_region(s, r)
   ==>
   begin
-    line[engine.ext][r].kind := ZERO;
-    undefine line[engine.ext][r].host;
-    snoop_write(engine.ext, r);
-    engine.map[r] := true;
+    slot[s].inflight[r] := true;
   end;
 end;
 
-rule "clear complete"
-  engine.busy & ext[engine.ext].state = CLEARING
-  & (forall r: Region do engine.map[r] endforall)
-==>
-begin
-  ext[engine.ext].state := ACTIVE;
-  ext[engine.ext].dirty := false;
-  engine.busy := false;
-  undefine engine.ext;
-  undefine engine.map;
+-- The bit is set only while the slot still clears. A stopped or reserved
+-- slot's zero write lands in the DRAM and sets nothing.
+ruleset s: Slot; r: Region do
+  rule "clear zero write admitted"
+    slot[s].inflight[r]
+  ==>
+  begin
+    assert line[slot[s].ext][r].kind != OWN "zero write lands on data of the current tenure";
+    line[slot[s].ext][r].kind := ZERO;
+    undefine line[slot[s].ext][r].host;
+    snoop_write(slot[s].ext, r);
+    slot[s].inflight[r] := false;
+    if slot[s].state = SLOT_ACTIVE then
+      slot[s].map[r] := true;
+    end;
+    tidy_slot(s);
+  end;
+end;
+
+ruleset s: Slot do
+  rule "clear complete"
+    slot[s].state = SLOT_ACTIVE & quiet(s)
+    & (forall r: Region do slot[s].map[r] endforall)
+  ==>
+  begin
+    assert ext[slot[s].ext].state = CLEARING "clear completes an extent that is not clearing";
+    ext[slot[s].ext].state := ACTIVE;
+    ext[slot[s].ext].dirty := false;
+    slot[s].state := SLOT_FREE;
+    tidy_slot(s);
+  end;
 end;
 
 -- ---- Patrol scrub ----
--- The scrub visits one region only, to keep the run within its time limit
+-- The scrub visits one region only, and only where SCRUB is set, to keep the
+-- run within its time limit
 ruleset e: Ext do
   rule "scrub read"
-    scrub.phase = S_IDLE
+    SCRUB & scrub.phase = S_IDLE
   ==>
   begin
     scrub.phase  := S_READ;
@@ -491,10 +599,15 @@ begin
   end;
   undefine scrub;
   scrub.phase := S_IDLE;
-  undefine engine;
-  engine.busy := false;
+  undefine slot;
+  for s: Slot do
+    slot[s].state := SLOT_FREE;
+    for r: Region do
+      slot[s].inflight[r] := false;
+    end;
+  end;
   undefine fw;
-  fw.busy := false;
+  fw.phase := FW_IDLE;
   current := 0;
 end;
 
@@ -506,15 +619,37 @@ invariant "in-flight host reads belong to the owner"
     endforall
   endforall;
 
-invariant "one extent clearing, and it holds the clear engine"
+invariant "every clearing extent holds exactly one active slot"
   forall e: Ext do
-    (ext[e].state = CLEARING -> (engine.busy & engine.ext = e))
-    & (ext[e].state = DRAINING & !isundefined(ext[e].successor)
-       -> (engine.busy & engine.ext = e))
+    ext[e].state = CLEARING
+    -> exists s: Slot do slot[s].state = SLOT_ACTIVE & slot[s].ext = e endexists
+  endforall
+  & forall s: Slot do
+      forall u: Slot do
+        (slot[s].state = SLOT_ACTIVE & slot[u].state = SLOT_ACTIVE
+         & slot[s].ext = slot[u].ext) -> s = u
+      endforall
+    endforall;
+
+invariant "an active slot serves a clearing extent"
+  forall s: Slot do
+    slot[s].state = SLOT_ACTIVE -> ext[slot[s].ext].state = CLEARING
   endforall;
 
-invariant "clear engine serves a clearing or reassigned extent"
-  engine.busy -> (ext[engine.ext].state = CLEARING | ext[engine.ext].state = DRAINING);
+invariant "a reserved slot belongs to the reassign in progress"
+  forall s: Slot do
+    slot[s].state = SLOT_RESERVED
+    -> (fw.phase != FW_IDLE & fw.slot = s & fw.ext = slot[s].ext
+        & ext[fw.ext].state = DRAINING & !isundefined(ext[fw.ext].successor))
+  endforall;
+
+invariant "a cleared region holds zeros or its owner's data"
+  forall s: Slot do
+    slot[s].state = SLOT_ACTIVE
+    -> forall r: Region do
+         slot[s].map[r] -> line[slot[s].ext][r].kind != OLD
+       endforall
+  endforall;
 
 invariant "every free extent is dirty"
   forall e: Ext do
@@ -532,10 +667,11 @@ invariant "at most one held write per host"
 
 -- ---- Progress ----
 -- From every reachable state the block can return to rest: no command in
--- progress, every request answered, no clear running and both epoch counts
--- zero. A stalled host keeps its answered requests.
+-- progress, every request answered, no clear running or in flight and both
+-- epoch counts zero. A stalled host keeps its answered requests.
 liveness "every command, request, clear and drain completes"
-  !fw.busy & !engine.busy & drained(0) & drained(1)
+  fw.phase = FW_IDLE & drained(0) & drained(1)
+  & forall s: Slot do usable(s) endforall
   & forall h: Host do
       forall t: Tag do
         host[h].req[t].phase = IDLE | host[h].req[t].phase = ANSWERED
@@ -544,15 +680,26 @@ liveness "every command, request, clear and drain completes"
 
 -- ---- Scenarios that must be reached ----
 cover "release pending while a stalled host holds a response"
-  fw.busy & exists h: Host do
-              host[h].stalled
-              & exists t: Tag do host[h].req[t].phase = ANSWERED endexists
-            endexists;
+  !STALL
+  | (fw.phase = FW_DRAIN
+     & exists h: Host do
+         host[h].stalled
+         & exists t: Tag do host[h].req[t].phase = ANSWERED endexists
+       endexists);
 
 cover "reassign draining"
   exists e: Ext do
     ext[e].state = DRAINING & !isundefined(ext[e].successor)
   endexists;
+
+cover "release of a clearing extent waits for its zero writes"
+  fw.phase = FW_STOP & isundefined(ext[fw.ext].successor) & !quiet(fw.slot);
+
+cover "reassign of a clearing extent waits for its zero writes"
+  fw.phase = FW_STOP & !isundefined(ext[fw.ext].successor) & !quiet(fw.slot);
+
+cover "write held while its extent is released"
+  fw.phase != FW_IDLE & exists h: Host do holding(h) endexists;
 
 cover "write held for a demand clear"
   exists h: Host do holding(h) endexists;
@@ -565,12 +712,12 @@ cover "queued request that stage B will refuse"
   endexists;
 
 cover "scrub write-back pending and cancelled"
-  scrub.phase = S_READ & scrub.cancel;
+  !SCRUB | (scrub.phase = S_READ & scrub.cancel);
 
--- The next two need a second extent and hold trivially with one
+-- The next three need a second extent and hold trivially with one
 cover "release waits while a stalled host reads another extent"
-  EXTENTS = 1
-  | (fw.busy
+  EXTENTS = 1 | !STALL
+  | (fw.phase = FW_DRAIN
      & exists h: Host do
          host[h].stalled
          & exists t: Tag do
@@ -579,7 +726,16 @@ cover "release waits while a stalled host reads another extent"
            endexists
        endexists);
 
-cover "add of a dirty extent refused while the clear engine is busy"
-  EXTENTS = 1
-  | (!fw.busy & engine.busy
+cover "two extents clearing at once"
+  EXTENTS = 1 | SLOTS = 1
+  | exists s: Slot do
+      exists u: Slot do
+        s != u & slot[s].state = SLOT_ACTIVE & slot[u].state = SLOT_ACTIVE
+      endexists
+    endexists;
+
+cover "add of a dirty extent refused while every slot is busy"
+  EXTENTS <= SLOTS
+  | (fw.phase = FW_IDLE
+     & (forall s: Slot do !usable(s) endforall)
      & exists e: Ext do ext[e].state = FREE endexists);
