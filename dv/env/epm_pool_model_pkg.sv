@@ -313,6 +313,12 @@ package epm_pool_model_pkg;
           if (epoch.owner == host && !sent_after_release(extent, number, first)) ok = 1'b1;
           else refused = 1'b1;
         end
+        // A Reassign to the current owner drains the extent like any other,
+        // so a request that meets the command may get ACCESS
+        if (number > 0 && epoch.owner == host && ext_epochs[extent][number-1].owner == host &&
+            epoch.from_lo <= last && epoch.from_hi >= first) begin
+          refused = 1'b1;
+        end
       end
     endfunction
 

@@ -493,6 +493,7 @@ package epm_tests_feature_pkg;
   class epm_test_extent_clear extends epm_feature_test;
     localparam int OLD_REGION    = 3000;
     localparam int DEMAND_REGION = 3001;
+    localparam int DRAIN_CYCLES  = 2000;
 
     function new(input epm_env env);
       super.new(env);
@@ -557,20 +558,24 @@ package epm_tests_feature_pkg;
       env.wait_quiet();
 
       // A write to an uncleared region waits for its demand clear; the rest
-      // of the region then holds zeros in the DRAM as well
+      // of the region then holds zeros in the DRAM as well. The check starts
+      // from the write's completion, because wait_quiet does not see requests
+      // still in the test's queues, and every zero write of the region was
+      // admitted before that completion.
       req = send(taker, OPC_WRITE, CLASS_BW, haddr_make(UNIT_FOREIGN, DEMAND_REGION, 64 * 3 + 1));
       void'(send(taker, OPC_READ, CLASS_BW, req.addr));
       for (int line = 0; line < 16; line++) void'(send(taker, OPC_READ, CLASS_LAT,
                                                        haddr_make(UNIT_FOREIGN, DEMAND_REGION,
                                                                   64 * line)));
+      wait_answer(req);
       env.wait_quiet();
-      env.wait_cycles(2000);
+      env.wait_cycles(DRAIN_CYCLES);
       for (int line = 0; line < 16; line++) begin
         dline  = dline_make(epm_extent_id_t'(own_extent(owner)), own_line(DEMAND_REGION, 64 * line));
         stored = burst_data(env.backdoor.peek(int'(dline_sc(dline)), dline_dram(dline)));
         if (stored != '0) begin
-          epm_log::error($sformatf("%s holds old data after the demand clear of its region",
-                                   dline_text(dline)));
+          epm_log::error($sformatf("%s holds old data %0d cycles after the demand clear of its region",
+                                   dline_text(dline), DRAIN_CYCLES));
         end
       end
       env.finish();
@@ -582,6 +587,91 @@ package epm_tests_feature_pkg;
       if (!env.model.settled_value(dline, $realtime, value)) value = '0;
       return value;
     endfunction
+  endclass
+
+  // ==========================================================================
+  // Demand clear across a restarted clear
+  // ==========================================================================
+
+  // A write parks on an uncleared region and its demand clear starts. The
+  // extent's clear then restarts (Reassign to the same host, Reassign to
+  // another host, Release and Add), and a write of the new tenure to the
+  // same region must again be served at demand priority.
+  class epm_test_extent_restart extends epm_feature_test;
+    localparam int REGION_BASE = 2000;
+    localparam int ROUNDS      = 6;
+
+    // One demanded region is 1,024 zero writes in one bank group of each
+    // subchannel, about 3,100 cycles at tCCD_L_WR. The background walk is
+    // far below the regions used here.
+    localparam int DEMAND_CYCLES = 10000;
+
+    function new(input epm_env env);
+      super.new(env);
+    endfunction
+
+    // Waits for the answer of a parked write and reports a late one
+    task wait_parked(input epm_host_req req, input string what);
+      int waited;
+      waited = 0;
+      while (req.port < 0 || req_item(req) != null) begin
+        env.wait_cycles(1);
+        waited++;
+        if (waited == DEMAND_CYCLES) begin
+          epm_log::error($sformatf("%s not answered %0d cycles after it was queued", what,
+                                   DEMAND_CYCLES));
+        end
+      end
+      epm_log::info($sformatf("%s answered after %0d cycles", what, waited));
+    endtask
+
+    virtual task run();
+      epm_host_req first;
+      epm_host_req second;
+      int          owner;
+      int          taker;
+      int          extent;
+      int          region;
+      int          writer;
+      epm_haddr_t  addr;
+      use_queues();
+      owner  = mem(1);
+      taker  = mem(0);
+      extent = own_extent(owner);
+      env.bring_up();
+
+      for (int round = 0; round < ROUNDS; round++) begin
+        region = REGION_BASE + round;
+
+        // The owner's write parks and raises its demand, which the restart
+        // meets early or while the demanded walk runs
+        first = send(owner, OPC_WRITE, CLASS_BW, own_line(region, 5));
+        env.wait_cycles(round % 2 ? 400 : 20);
+
+        writer = owner;
+        case (round / 2)
+          0: command(EXTCMD_REASSIGN, owner, extent, 1'b0);
+          1: begin
+            command(EXTCMD_REASSIGN, taker, extent, 1'b0);
+            writer = taker;
+          end
+          default: begin
+            command(EXTCMD_RELEASE, owner, extent, 1'b0);
+            command(EXTCMD_ADD, owner, extent, 1'b0);
+          end
+        endcase
+        wait_parked(first, $sformatf("round %0d: write parked before the restart", round));
+
+        // The new tenure's write to the same region
+        addr   = (writer == owner) ? own_line(region, 6) : haddr_make(UNIT_FOREIGN, region, 6);
+        second = send(writer, OPC_WRITE, CLASS_BW, addr);
+        wait_parked(second, $sformatf("round %0d: write of the new tenure", round));
+        void'(send(writer, OPC_READ, CLASS_BW, addr));
+        env.wait_quiet();
+        if (writer != owner) command(EXTCMD_REASSIGN, owner, extent, 1'b0);
+      end
+      env.finish();
+    endtask
   endclass
 
   // ==========================================================================
@@ -1096,6 +1186,7 @@ package epm_tests_feature_pkg;
     epm_test_tags_all        tags_all;
     epm_test_credits_all     credits_all;
     epm_test_extent_clear    extent_clear;
+    epm_test_extent_restart  extent_restart;
     epm_test_extent_traffic  extent_traffic;
     epm_test_shadow_commit   shadow_commit;
     epm_test_qos_tokens      qos_tokens;
@@ -1120,6 +1211,10 @@ package epm_tests_feature_pkg;
       "extent_clear": begin
         extent_clear = new(env);
         return extent_clear;
+      end
+      "extent_restart": begin
+        extent_restart = new(env);
+        return extent_restart;
       end
       "extent_traffic": begin
         extent_traffic = new(env);

@@ -27,8 +27,10 @@ direct_release_stalled_ARGS  := +test=release_stalled +verilator+seed+34 $(TOP_R
 TOP_TESTS += direct_extent_clear
 direct_extent_clear_BUILD := direct
 direct_extent_clear_ARGS  := +test=extent_clear +verilator+seed+35 $(TOP_RUN)
-# Known failure: six zero writes of a demand-cleared region are not yet in the DRAM 2,000 cycles after the traffic ends
-direct_extent_clear_XFAIL := 1
+
+TOP_TESTS += direct_extent_restart
+direct_extent_restart_BUILD := direct
+direct_extent_restart_ARGS  := +test=extent_restart +verilator+seed+3603 $(TOP_RUN)
 
 TOP_TESTS += direct_extent_traffic_garnet
 direct_extent_traffic_garnet_BUILD := direct
