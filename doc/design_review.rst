@@ -150,11 +150,11 @@ tests are top-level tests of the direct build.
           models reserve the slot when a Reassign is
           accepted, so whether the command ends OK or
           BUSY is not defined
-   R3-3   The extent model still has one clear         Unchecked   None in the design. The extent model needs   No model run covers it.
-          engine (its invariant allows one Clearing                two slots and the Release of a Clearing      ``direct_corner_release_held`` and
-          extent) and accepts Release and Reassign                 extent before it covers the change           ``direct_corner_clear_slots`` cover the
-          only for an Active extent, so neither the                                                             cases by simulation
-          four slots nor the stopped clear of a
+   R3-3   The extent model still has one clear         Unchecked   Fixed in the model. It holds the clear       ``make model`` (``extent``,
+          engine (its invariant allows one Clearing                slots, Release and Reassign of a Clearing    ``extent_pair``, ``extent_slots``),
+          extent) and accepts Release and Reassign                 extent, and the wait for zero writes in      ``direct_extent_restart``
+          only for an Active extent, so neither the                flight before the flip (protocol models
+          four slots nor the stopped clear of a                    document, sections 2.1 and 2.4)
           Release is model checked
    R3-4   A row-hit read stream to one bank. The       Bandwidth   The claim is removed from this document.     ``direct_corner_history_row_hit``
           change assumes every same-bank constraint                The design issues row-hit RDs to one bank
