@@ -190,8 +190,11 @@ stage of its last beat.
 ============================
 
 The patrol walker holds a device line address and has one line open at a time.
-When the interval timer expires it presents the line's extent and region to the
-extent manager, which answers one cycle later from its registered table and clear
+A counter of the cycles since the walker last started looking saturates at its
+top and is compared with the live ``INTERVAL``, so a walker enabled after a pause
+starts at once, whatever interval was set while it was disabled. Once the interval
+has passed and the previous line has finished, the walker presents the line's
+extent and region to the extent manager, which answers one cycle later from its registered table and clear
 maps. An owned line is read. A line of a Free or Draining extent moves the walker to
 the next extent, and an uncleared region of a Clearing extent moves it to the next
 region, so each lookup costs two cycles and a full pass over an empty pool takes

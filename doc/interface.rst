@@ -418,7 +418,11 @@ cleared, without reading them and without spending a scrub interval.
 
 The walker has one line open at a time. It starts looking for its next line once
 ``SCRUB_CTRL.INTERVAL`` core cycles have passed since it started looking for the
-previous one and the previous line has finished. A line has finished when its
+previous one and the previous line has finished. The cycles are counted while
+``ENABLE`` is 0 as well and compared with the current ``INTERVAL``, so a walker
+enabled after a pause of at least ``INTERVAL`` cycles starts looking in the cycle
+after the write to ``SCRUB_CTRL``, and after a core reset it starts as soon as it is
+enabled. A line has finished when its
 read has returned and its write-back, if any, has been handed to admission. With no
 other traffic and every line owned, one scrub read is therefore handed to
 admission every ``INTERVAL`` cycles whenever ``INTERVAL`` exceeds the time one line

@@ -78,7 +78,7 @@ module epm_scrub
   logic           [   DLINE_W-1:0] walk_r;
   logic           [   DLINE_W-1:0] walk_nxt;
   epm_extent_id_t                  walk_extent;
-  logic           [INTERVAL_W-1:0] timer_r;
+  logic           [INTERVAL_W-1:0] elapsed_r;
   logic           [INTERVAL_W-1:0] interval_last;
   logic                            launch;
   logic                            owned;
@@ -99,22 +99,24 @@ module epm_scrub
       .o_region(walk_region)
   );
 
-  // Interval timer, restarted whenever the walker starts looking for a line.
+  // Cycles since the walker last started looking, held at the top. It is
+  // compared with the live interval, so a new SCRUB_CTRL takes effect at
+  // once and a walker enabled after a long pause starts looking at once.
   // A line that takes longer than the interval delays the next one instead
   // of shortening its gap.
   assign interval_last = (i_cfg.interval == '0) ? '0 : i_cfg.interval - 1'b1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      timer_r <= '0;
-    end else if (!i_cfg.enable || launch) begin
-      timer_r <= interval_last;
-    end else if (timer_r != '0) begin
-      timer_r <= timer_r - 1'b1;
+      elapsed_r <= '1;
+    end else if (launch) begin
+      elapsed_r <= '0;
+    end else if (elapsed_r != '1) begin
+      elapsed_r <= elapsed_r + 1'b1;
     end
   end
 
-  assign launch = (state_r == WALK_IDLE) && (timer_r == '0) && i_cfg.enable;
+  assign launch = (state_r == WALK_IDLE) && (elapsed_r >= interval_last) && i_cfg.enable;
 
   // Ownership of walk_r, registered by the extent manager
   assign walk_extent = walk_r[EXTENT_LSB+:EXTENT_W];

@@ -23,6 +23,7 @@ module tb_epm_scrub;
   localparam int EVENT_LAG = 1;
   localparam int HISTORY = 4;
   localparam int INTERVALS[5] = '{7, 40, 1, 0, 23};
+  localparam int RESUME_SLACK = 0;
 
   // Device line address fields of the walk
   localparam int REGION_LINES = 1024;
@@ -230,6 +231,8 @@ module tb_epm_scrub;
   longint disabled_since;
   longint interval_since;
   int release_pct;
+  longint resume_cycle;
+  longint resume_launch;
 
   // Statistics
   longint n_reads;
@@ -375,6 +378,7 @@ module tb_epm_scrub;
       // Each lookup takes two cycles and a read is presented three cycles
       // after the walker starts looking
       launch = cyc - 3 - 2 * skips;
+      if (resume_cycle >= 0 && resume_launch < 0) resume_launch = launch;
       if (last_launch > interval_since) begin
         earliest = last_launch + ((cfg.interval == 0) ? 1 : longint'(cfg.interval));
         if (last_idle + 1 > earliest) earliest = last_idle + 1;
@@ -628,7 +632,9 @@ module tb_epm_scrub;
     ext_state[6]     = EXT_ACTIVE;
     ext_state[300]   = EXT_ACTIVE;
     pool_changed     = -100;
-    release_pct      = 6;
+    release_pct      = 12;
+    resume_cycle     = -1;
+    resume_launch    = -1;
 
     posedges         = 0;
     cyc              = 0;
@@ -685,16 +691,29 @@ module tb_epm_scrub;
     interval_since = cyc;
     run_cycles(500, -1);
     cfg.enable     = 1'b0;
+    cfg.interval   = 24'd60000;
     disabled_since = cyc;
     run_cycles(500, -1);
     if (scrub_valid || read_open || expect_write) $fatal(1, "walker still busy while disabled");
+
+    // Enabled with a short interval after a pause, the walker starts looking
+    // at once, whatever interval was set while it was disabled
     cfg.enable     = 1'b1;
+    cfg.interval   = 24'd5;
     disabled_since = -1;
     interval_since = cyc;
+    resume_cycle   = cyc;
+    resume_launch  = -1;
     run_cycles(500, -1);
+    if (resume_launch < 0) begin
+      $fatal(1, "walker enabled at cycle %0d made no read in 500 cycles", resume_cycle);
+    end else if (resume_launch > resume_cycle + RESUME_SLACK) begin
+      $fatal(1, "walker enabled at cycle %0d started looking at %0d", resume_cycle, resume_launch);
+    end
+    resume_cycle = -1;
 
     // Reset with a report in the first cycle after it
-    report_pct = 60;
+    report_pct   = 60;
     run_cycles(300, 100);
 
     $display("%0d scrub reads (%0d checked exactly, %0d lookups skipped, %0d region skips)",
