@@ -42,7 +42,6 @@ package epm_reg_pkg;
   localparam epm_apb_addr_t REG_EXT_STATUS = 16'h0404;
   localparam epm_apb_addr_t REG_EXT_SEL = 16'h0408;
   localparam epm_apb_addr_t REG_EXT_INFO = 16'h040C;
-  localparam epm_apb_addr_t REG_CLEAR_STAT = 16'h0410;
 
   // ---- Scrub and error log ----
   localparam epm_apb_addr_t REG_SCRUB_CTRL = 16'h0500;

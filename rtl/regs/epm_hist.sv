@@ -5,27 +5,27 @@
 module epm_hist
   import epm_pkg::*;
 #(
-    parameter int HOSTS = 16,
-    parameter int WIDTH = 32,
-    localparam int DEPTH = HOSTS * BINS,
+    parameter  int HOSTS  = 16,
+    parameter  int WIDTH  = 32,
+    localparam int DEPTH  = HOSTS * BINS,
     localparam int ADDR_W = $clog2(DEPTH)
 ) (
-    input  logic              i_clk,
-    input  logic              i_rst_n,
-    input  logic [3:0]        i_shift,
-    input  logic              i_clear,
-    input  epm_lat_sample_t   i_sample,
-    input  logic              i_apb_read,
-    input  logic [ADDR_W-1:0] i_apb_addr,
-    output logic [WIDTH-1:0]  o_apb_data
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic            [       3:0] i_shift,
+    input  logic                         i_clear,
+    input  epm_lat_sample_t              i_sample,
+    input  logic                         i_apb_read,
+    input  logic            [ADDR_W-1:0] i_apb_addr,
+    output logic            [ WIDTH-1:0] o_apb_data
 );
 
   localparam int SAMPLE_DEPTH = 4;
-  localparam int BIN_W        = $clog2(BINS);
+  localparam int BIN_W = $clog2(BINS);
 
   // ---- Bin of a sample ----
-  logic [LAT_W-1:0]  scaled;
-  logic [BIN_W-1:0]  bin;
+  logic [ LAT_W-1:0] scaled;
+  logic [ BIN_W-1:0] bin;
   logic [ADDR_W-1:0] sample_addr;
 
   assign scaled = i_sample.cycles >> i_shift;
@@ -42,10 +42,10 @@ module epm_hist
 
   // ---- Sample queue ----
   // The APB read takes the RAM read port first; samples wait here meanwhile.
-  logic                  queue_full;
-  logic                  queue_empty;
-  logic [ADDR_W-1:0]     queue_addr;
-  logic                  queue_pop;
+  logic                              queue_full;
+  logic                              queue_empty;
+  logic [                ADDR_W-1:0] queue_addr;
+  logic                              queue_pop;
   logic [$clog2(SAMPLE_DEPTH+1)-1:0] queue_count;
 
   epm_fifo #(
@@ -89,17 +89,17 @@ module epm_hist
   logic [ADDR_W-1:0] update_addr_r;
   logic              last_wr_r;
   logic [ADDR_W-1:0] last_addr_r;
-  logic [WIDTH-1:0]  last_data_r;
-  logic [WIDTH-1:0]  ram_data;
-  logic [WIDTH-1:0]  current;
-  logic [WIDTH-1:0]  incremented;
+  logic [ WIDTH-1:0] last_data_r;
+  logic [ WIDTH-1:0] ram_data;
+  logic [ WIDTH-1:0] current;
+  logic [ WIDTH-1:0] incremented;
   logic              wr_en;
   logic [ADDR_W-1:0] wr_addr;
-  logic [WIDTH-1:0]  wr_data;
+  logic [ WIDTH-1:0] wr_data;
 
-  assign queue_pop = !queue_empty && !i_apb_read && !clearing_r;
-  assign rd_en     = i_apb_read || queue_pop;
-  assign rd_addr   = i_apb_read ? i_apb_addr : queue_addr;
+  assign queue_pop   = !queue_empty && !i_apb_read && !clearing_r;
+  assign rd_en       = i_apb_read || queue_pop;
+  assign rd_addr     = i_apb_read ? i_apb_addr : queue_addr;
 
   // Forward the value written last cycle, which the RAM read missed
   assign current     = (last_wr_r && (last_addr_r == update_addr_r)) ? last_data_r : ram_data;
@@ -156,8 +156,7 @@ module epm_hist
   else $error("epm_hist: sample update during the clear walk");
 
   a_queue_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      int'(queue_count) <= SAMPLE_DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(queue_count) <= SAMPLE_DEPTH)
   else $error("epm_hist: sample queue count out of range");
 `endif
 

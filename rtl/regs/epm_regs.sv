@@ -9,64 +9,64 @@ module epm_regs
     parameter int NLANES   = 4,
     parameter bit SWITCHED = 1'b0
 ) (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
     // APB
-    input  logic                                 i_psel,
-    input  logic                                 i_penable,
-    input  logic                                 i_pwrite,
-    input  epm_apb_addr_t                        i_paddr,
-    input  logic             [APB_DATA_W-1:0]    i_pwdata,
-    output logic             [APB_DATA_W-1:0]    o_prdata,
-    output logic                                 o_pready,
-    output logic                                 o_pslverr,
-    output logic                                 o_irq,
+    input  logic                           i_psel,
+    input  logic                           i_penable,
+    input  logic                           i_pwrite,
+    input  epm_apb_addr_t                  i_paddr,
+    input  logic          [APB_DATA_W-1:0] i_pwdata,
+    output logic          [APB_DATA_W-1:0] o_prdata,
+    output logic                           o_pready,
+    output logic                           o_pslverr,
+    output logic                           o_irq,
 
     // Live settings
-    output logic                                 o_enable,
-    output logic             [HOST_ID_W:0]       o_host_count,
-    output epm_timing_t                          o_timing,
-    output epm_refresh_cfg_t                     o_refresh,
-    output epm_sched_cfg_t                       o_sched,
-    output epm_host_ranges_t [MAX_HOSTS-1:0]     o_ranges,
-    output epm_qos_host_t    [MAX_HOSTS-1:0]     o_qos_host,
-    output epm_qos_global_t                      o_qos_global,
-    output epm_scrub_cfg_t                       o_scrub,
-    input  logic             [1:0]               i_temp_hot,
-    output logic             [1:0]               o_temp_hot,
+    output logic                             o_enable,
+    output logic             [  HOST_ID_W:0] o_host_count,
+    output epm_timing_t                      o_timing,
+    output epm_refresh_cfg_t                 o_refresh,
+    output epm_sched_cfg_t                   o_sched,
+    output epm_host_ranges_t [MAX_HOSTS-1:0] o_ranges,
+    output epm_qos_host_t    [MAX_HOSTS-1:0] o_qos_host,
+    output epm_qos_global_t                  o_qos_global,
+    output epm_scrub_cfg_t                   o_scrub,
+    input  logic             [          1:0] i_temp_hot,
+    output logic             [          1:0] o_temp_hot,
 
     // Extent commands
     output logic                                 o_ext_cmd_valid,
     output epm_extcmd_t                          o_ext_cmd,
     input  epm_extcmd_status_t                   i_ext_status,
     input  logic                                 i_ext_done,
-    input  epm_extent_t      [EXTENTS-1:0]       i_extents,
-    input  logic             [CLEAR_SLOTS-1:0]   i_clear_active,
+    input  epm_extent_t        [    EXTENTS-1:0] i_extents,
+    input  logic               [CLEAR_SLOTS-1:0] i_clear_active,
 
     // Firmware command queues
-    output logic             [SUBCHANNELS-1:0]   o_fw_push,
-    output epm_fw_cmd_t                          o_fw_cmd,
-    input  logic [SUBCHANNELS-1:0][4:0]          i_fw_count,
-    input  logic             [SUBCHANNELS-1:0]   i_fw_idle,
+    output logic        [SUBCHANNELS-1:0]      o_fw_push,
+    output epm_fw_cmd_t                        o_fw_cmd,
+    input  logic        [SUBCHANNELS-1:0][4:0] i_fw_count,
+    input  logic        [SUBCHANNELS-1:0]      i_fw_idle,
 
     // Error log
-    output logic             [ERR_CLEAR_W-1:0]   o_count_clear,
-    input  epm_err_counts_t                      i_counts,
-    input  epm_err_report_t                      i_first,
-    input  logic             [IRQ_W-1:0]         i_irq_events,
+    output logic            [ERR_CLEAR_W-1:0] o_count_clear,
+    input  epm_err_counts_t                   i_counts,
+    input  epm_err_report_t                   i_first,
+    input  logic            [      IRQ_W-1:0] i_irq_events,
 
     // Telemetry
-    input  epm_lat_sample_t  [NLANES-1:0]        i_lat,
-    input  logic             [NLANES-1:0]        i_lane_ready
+    input epm_lat_sample_t [NLANES-1:0] i_lat,
+    input logic            [NLANES-1:0] i_lane_ready
 );
 
-  localparam int HOSTS_USED  = SWITCHED ? MAX_HOSTS : DIRECT_PORTS;
-  localparam int HIST_HOSTS  = SWITCHED ? MAX_HOSTS : 1;
-  localparam int HIST_DEPTH  = HIST_HOSTS * BINS;
+  localparam int HOSTS_USED = SWITCHED ? MAX_HOSTS : DIRECT_PORTS;
+  localparam int HIST_HOSTS = SWITCHED ? MAX_HOSTS : 1;
+  localparam int HIST_DEPTH = HIST_HOSTS * BINS;
   localparam int HIST_ADDR_W = $clog2(HIST_DEPTH);
-  localparam int HIST_W      = 32;
-  localparam int IRQ_USED    = IRQ_W;
+  localparam int HIST_W = 32;
+  localparam int IRQ_USED = IRQ_W;
   localparam int IRQ_FWQ_BIT = IRQ_FWQ;
 
   localparam logic [HOST_ID_W:0] HOSTS_RESET = SWITCHED ? 5'd16 : 5'd4;
@@ -156,40 +156,40 @@ module epm_regs
   assign read_first   = access && !i_pwrite && !read_pending_r;
 
   // ---- Storage ----
-  logic                                  enable_r;
-  logic             [HOST_ID_W:0]        host_count_r;
-  epm_timing_t                           timing_r;
-  epm_refresh_cfg_t                      refresh_r;
-  epm_sched_cfg_t                        sched_r;
-  epm_qos_global_t                       qos_global_r;
-  epm_scrub_cfg_t                        scrub_r;
-  epm_range_t       [HOSTS_USED-1:0][RANGES-1:0] range_shadow_r;
-  epm_range_t       [HOSTS_USED-1:0][RANGES-1:0] range_live_r;
-  epm_qos_host_t    [HOSTS_USED-1:0]     qos_shadow_r;
-  epm_qos_host_t    [HOSTS_USED-1:0]     qos_live_r;
-  epm_extent_id_t                        ext_sel_r;
-  logic             [3:0]                hist_shift_r;
-  logic             [IRQ_USED-1:0]       int_status_r;
-  logic             [IRQ_USED-1:0]       int_mask_r;
-  logic [SUBCHANNELS-1:0][APB_DATA_W-1:0] fwq_data_r;
-  logic             [SUBCHANNELS-1:0]    fwq_overflow_r;
-  logic             [SUBCHANNELS-1:0]    fw_idle_r;
+  logic                                               enable_r;
+  logic             [    HOST_ID_W:0]                 host_count_r;
+  epm_timing_t                                        timing_r;
+  epm_refresh_cfg_t                                   refresh_r;
+  epm_sched_cfg_t                                     sched_r;
+  epm_qos_global_t                                    qos_global_r;
+  epm_scrub_cfg_t                                     scrub_r;
+  epm_range_t       [ HOSTS_USED-1:0][    RANGES-1:0] range_shadow_r;
+  epm_range_t       [ HOSTS_USED-1:0][    RANGES-1:0] range_live_r;
+  epm_qos_host_t    [ HOSTS_USED-1:0]                 qos_shadow_r;
+  epm_qos_host_t    [ HOSTS_USED-1:0]                 qos_live_r;
+  epm_extent_id_t                                     ext_sel_r;
+  logic             [            3:0]                 hist_shift_r;
+  logic             [   IRQ_USED-1:0]                 int_status_r;
+  logic             [   IRQ_USED-1:0]                 int_mask_r;
+  logic             [SUBCHANNELS-1:0][APB_DATA_W-1:0] fwq_data_r;
+  logic             [SUBCHANNELS-1:0]                 fwq_overflow_r;
+  logic             [SUBCHANNELS-1:0]                 fw_idle_r;
 
   // ---- Address fields ----
-  logic                  in_range_area;
-  logic                  in_qos_area;
-  logic                  in_hist_area;
-  logic                  in_fwq_area;
-  logic [HOST_ID_W-1:0]  area_range_host;
-  logic [2:0]            area_range_index;
-  logic                  area_range_map;
-  logic [HOST_ID_W-1:0]  area_qos_host;
-  logic [1:0]            area_qos_word;
-  logic [1:0]            area_fwq_sc;
-  logic [3:0]            area_fwq_offset;
-  logic [1:0]            area_hist_lane;
-  logic [HOST_ID_W-1:0]  area_hist_host;
-  logic [3:0]            area_hist_bin;
+  logic                                               in_range_area;
+  logic                                               in_qos_area;
+  logic                                               in_hist_area;
+  logic                                               in_fwq_area;
+  logic             [  HOST_ID_W-1:0]                 area_range_host;
+  logic             [            2:0]                 area_range_index;
+  logic                                               area_range_map;
+  logic             [  HOST_ID_W-1:0]                 area_qos_host;
+  logic             [            1:0]                 area_qos_word;
+  logic             [            1:0]                 area_fwq_sc;
+  logic             [            3:0]                 area_fwq_offset;
+  logic             [            1:0]                 area_hist_lane;
+  logic             [  HOST_ID_W-1:0]                 area_hist_host;
+  logic             [            3:0]                 area_hist_bin;
 
   assign in_range_area    = (i_paddr & ~16'h03FF) == REG_RANGE_BASE;
   assign in_qos_area      = (i_paddr & ~16'h01FF) == REG_QOS_BASE;
@@ -224,7 +224,7 @@ module epm_regs
         write_ok = addr_ok;
       end else begin
         unique case (i_paddr)
-          REG_ID, REG_STATUS, REG_TEMP, REG_EXT_STATUS, REG_EXT_INFO, REG_CLEAR_STAT,
+          REG_ID, REG_STATUS, REG_TEMP, REG_EXT_STATUS, REG_EXT_INFO,
           REG_ERR_CE, REG_ERR_UE, REG_ERR_ACCESS, REG_ERR_MALFORM, REG_ERR_SCRUB,
           REG_FIRST_INFO, REG_FIRST_RC, REG_FIRST_HA_LO, REG_FIRST_HA_HI: begin
             addr_ok = 1'b1;
@@ -245,12 +245,12 @@ module epm_regs
   end
 
   // ---- Write side effects ----
-  logic                              wr_hit;
-  logic                              commit;
-  logic [SUBCHANNELS-1:0]            fw_push_nxt;
-  logic                              ext_cmd_nxt;
-  logic [ERR_CLEAR_W-1:0]            count_clear_nxt;
-  logic                              hist_clear_start;
+  logic                   wr_hit;
+  logic                   commit;
+  logic [SUBCHANNELS-1:0] fw_push_nxt;
+  logic                   ext_cmd_nxt;
+  logic [ERR_CLEAR_W-1:0] count_clear_nxt;
+  logic                   hist_clear_start;
 
   assign wr_hit = write_access && write_ok;
   assign commit = wr_hit && (i_paddr == REG_COMMIT) && i_pwdata[0];
@@ -280,8 +280,8 @@ module epm_regs
       int_mask_r   <= '0;
     end else if (wr_hit) begin
       unique case (i_paddr)
-        REG_CTRL:  enable_r <= i_pwdata[0];
-        REG_HOSTS: if (SWITCHED) host_count_r <= i_pwdata[HOST_ID_W:0];
+        REG_CTRL:       enable_r <= i_pwdata[0];
+        REG_HOSTS:      if (SWITCHED) host_count_r <= i_pwdata[HOST_ID_W:0];
         REG_TIM0: begin
           timing_r.t_rcd <= i_pwdata[7:0];
           timing_r.t_rp  <= i_pwdata[15:8];
@@ -348,10 +348,10 @@ module epm_regs
           scrub_r.enable   <= i_pwdata[0];
           scrub_r.interval <= i_pwdata[31:8];
         end
-        REG_EXT_SEL:   ext_sel_r <= i_pwdata[EXTENT_W-1:0];
-        REG_INT_MASK:  int_mask_r <= i_pwdata[IRQ_USED-1:0];
-        REG_HIST_CTRL: hist_shift_r <= i_pwdata[3:0];
-        default: ;
+        REG_EXT_SEL:    ext_sel_r <= i_pwdata[EXTENT_W-1:0];
+        REG_INT_MASK:   int_mask_r <= i_pwdata[IRQ_USED-1:0];
+        REG_HIST_CTRL:  hist_shift_r <= i_pwdata[3:0];
+        default:        ;
       endcase
     end
   end
@@ -482,10 +482,10 @@ module epm_regs
   );
 
   // ---- Latency histograms ----
-  logic [NLANES-1:0][HIST_W-1:0] hist_rd_data;
-  logic                          hist_apb_read;
-  logic                          hist_zero;
-  logic [HIST_ADDR_W-1:0]        hist_apb_addr;
+  logic [     NLANES-1:0][HIST_W-1:0] hist_rd_data;
+  logic                               hist_apb_read;
+  logic                               hist_zero;
+  logic [HIST_ADDR_W-1:0]             hist_apb_addr;
 
   assign hist_zero     = !SWITCHED && (int'(area_hist_host) != int'(area_hist_lane));
   assign hist_apb_read = read_first && addr_ok && in_hist_area && !hist_zero;
@@ -497,17 +497,17 @@ module epm_regs
 
   for (genvar lane = 0; lane < NLANES; lane++) begin : g_hist
     epm_hist #(
-        .HOSTS (HIST_HOSTS),
-        .WIDTH (HIST_W)
+        .HOSTS(HIST_HOSTS),
+        .WIDTH(HIST_W)
     ) u_hist (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_shift      (hist_shift_r),
-        .i_clear      (hist_clear_start),
-        .i_sample     (i_lat[lane]),
-        .i_apb_read   (hist_apb_read && (int'(area_hist_lane) == lane)),
-        .i_apb_addr   (hist_apb_addr),
-        .o_apb_data   (hist_rd_data[lane])
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_shift   (hist_shift_r),
+        .i_clear   (hist_clear_start),
+        .i_sample  (i_lat[lane]),
+        .i_apb_read(hist_apb_read && (int'(area_hist_lane) == lane)),
+        .i_apb_addr(hist_apb_addr),
+        .o_apb_data(hist_rd_data[lane])
     );
   end
 
@@ -555,8 +555,8 @@ module epm_regs
       end
     end else begin
       unique case (i_paddr)
-        REG_ID:    read_data = EPM_ID_VALUE;
-        REG_CTRL:  read_data[0] = enable_r;
+        REG_ID: read_data = EPM_ID_VALUE;
+        REG_CTRL: read_data[0] = enable_r;
         REG_STATUS: begin
           read_data[0]     = enable_r;
           read_data[7:4]   = 4'(i_lane_ready);
@@ -564,11 +564,12 @@ module epm_regs
           read_data[15:12] = i_clear_active;
         end
         REG_HOSTS: read_data[HOST_ID_W:0] = host_count_r;
-        REG_TIM0:  read_data = {timing_r.t_rc, timing_r.t_ras, timing_r.t_rp, timing_r.t_rcd};
-        REG_TIM1:  read_data = {timing_r.t_rtp, timing_r.t_faw, timing_r.t_rrd_l, timing_r.t_rrd_s};
-        REG_TIM2:  read_data = {timing_r.t_wr, timing_r.t_ccd_l_wr, timing_r.t_ccd_l, timing_r.t_ccd_s};
-        REG_TIM3:  read_data = {timing_r.t_rtrs, timing_r.t_rtw, timing_r.t_wtr_l, timing_r.t_wtr_s};
-        REG_TIM4:  read_data[23:0] = {timing_r.t_refsbrd, timing_r.cwl, timing_r.cl};
+        REG_TIM0: read_data = {timing_r.t_rc, timing_r.t_ras, timing_r.t_rp, timing_r.t_rcd};
+        REG_TIM1: read_data = {timing_r.t_rtp, timing_r.t_faw, timing_r.t_rrd_l, timing_r.t_rrd_s};
+        REG_TIM2:
+        read_data = {timing_r.t_wr, timing_r.t_ccd_l_wr, timing_r.t_ccd_l, timing_r.t_ccd_s};
+        REG_TIM3: read_data = {timing_r.t_rtrs, timing_r.t_rtw, timing_r.t_wtr_l, timing_r.t_wtr_s};
+        REG_TIM4: read_data[23:0] = {timing_r.t_refsbrd, timing_r.cwl, timing_r.cl};
         REG_TIM5: begin
           read_data[11:0]  = timing_r.t_rfc;
           read_data[27:16] = timing_r.t_rfcsb;
@@ -610,14 +611,13 @@ module epm_regs
           read_data[7:4] = ext_selected.owner;
           read_data[8]   = ext_selected.dirty;
         end
-        REG_CLEAR_STAT: read_data[CLEAR_SLOTS-1:0] = i_clear_active;
         REG_SCRUB_CTRL: begin
           read_data[0]    = scrub_r.enable;
           read_data[31:8] = scrub_r.interval;
         end
-        REG_ERR_CE:      read_data[15:0] = i_counts.ce;
-        REG_ERR_UE:      read_data[15:0] = i_counts.ue;
-        REG_ERR_ACCESS:  read_data[15:0] = i_counts.access;
+        REG_ERR_CE: read_data[15:0] = i_counts.ce;
+        REG_ERR_UE: read_data[15:0] = i_counts.ue;
+        REG_ERR_ACCESS: read_data[15:0] = i_counts.access;
         REG_ERR_MALFORM: read_data[15:0] = i_counts.malformed;
         REG_ERR_SCRUB: begin
           read_data[15:0]  = i_counts.scrub_ce;
@@ -641,9 +641,9 @@ module epm_regs
         end
         REG_FIRST_HA_LO: read_data = i_first.haddr[31:0];
         REG_FIRST_HA_HI: read_data[9:0] = i_first.haddr[41:32];
-        REG_INT_STATUS:  read_data[IRQ_USED-1:0] = int_status_r;
-        REG_INT_MASK:    read_data[IRQ_USED-1:0] = int_mask_r;
-        REG_HIST_CTRL:   read_data[3:0] = hist_shift_r;
+        REG_INT_STATUS: read_data[IRQ_USED-1:0] = int_status_r;
+        REG_INT_MASK: read_data[IRQ_USED-1:0] = int_mask_r;
+        REG_HIST_CTRL: read_data[3:0] = hist_shift_r;
         default: ;
       endcase
     end
@@ -672,7 +672,7 @@ module epm_regs
     o_prdata  = '0;
     if (write_access) begin
       o_pready  = 1'b1;
-      o_pslverr = !write_ok;
+      o_pslverr = !addr_ok;
     end else if (access && read_pending_r) begin
       o_pready  = 1'b1;
       o_pslverr = read_error_r;

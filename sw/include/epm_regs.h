@@ -121,7 +121,6 @@
 #define EPM_EXT_STATE_ACTIVE     1u
 #define EPM_EXT_STATE_DRAINING   2u
 #define EPM_EXT_STATE_CLEARING   3u
-#define EPM_CLEAR_STAT           0x0410u
 
 /* ---- Scrub and error log ---- */
 #define EPM_SCRUB_CTRL           0x0500u

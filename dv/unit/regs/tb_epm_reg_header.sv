@@ -49,7 +49,6 @@ module tb_epm_reg_header;
     compare("EXT_STATUS", REG_EXT_STATUS);
     compare("EXT_SEL", REG_EXT_SEL);
     compare("EXT_INFO", REG_EXT_INFO);
-    compare("CLEAR_STAT", REG_CLEAR_STAT);
     compare("SCRUB_CTRL", REG_SCRUB_CTRL);
     compare("ERR_CE", REG_ERR_CE);
     compare("ERR_UE", REG_ERR_UE);

@@ -10,48 +10,59 @@ module tb_epm_regs;
   localparam int NLANES = SWITCHED ? 2 : 4;
   localparam int HOSTS_USED = SWITCHED ? 16 : 4;
 
-  logic                                 clk;
-  logic                                 rst_n;
-  logic                                 psel;
-  logic                                 penable;
-  logic                                 pwrite;
-  epm_apb_addr_t                        paddr;
-  logic             [31:0]              pwdata;
-  logic             [31:0]              prdata;
-  logic                                 pready;
-  logic                                 pslverr;
-  logic                                 irq;
-  logic                                 enable;
-  logic             [HOST_ID_W:0]       host_count;
-  epm_timing_t                          timing;
-  epm_refresh_cfg_t                     refresh;
-  epm_sched_cfg_t                       sched;
-  epm_host_ranges_t [MAX_HOSTS-1:0]     ranges;
-  epm_qos_host_t    [MAX_HOSTS-1:0]     qos_host;
-  epm_qos_global_t                      qos_global;
-  epm_scrub_cfg_t                       scrub;
-  logic             [1:0]               temp_in;
-  logic             [1:0]               temp_out;
-  logic                                 ext_cmd_valid;
-  epm_extcmd_t                          ext_cmd;
-  epm_extcmd_status_t                   ext_status;
-  logic                                 ext_done;
-  epm_extent_t      [EXTENTS-1:0]       extents;
-  logic             [CLEAR_SLOTS-1:0]   clear_active;
-  logic             [SUBCHANNELS-1:0]   fw_push;
-  epm_fw_cmd_t                          fw_cmd;
-  logic [SUBCHANNELS-1:0][4:0]          fw_count;
-  logic             [SUBCHANNELS-1:0]   fw_idle;
-  logic             [ERR_CLEAR_W-1:0]   count_clear;
-  epm_err_counts_t                      counts;
-  epm_err_report_t                      first;
-  logic             [IRQ_W-1:0]         irq_events;
-  epm_lat_sample_t  [NLANES-1:0]        lat;
-  logic             [NLANES-1:0]        lane_ready;
+  // ID, STATUS, TEMP, EXT_STATUS, EXT_INFO, ERR_UE and FIRST_INFO
+  localparam logic [15:0] READ_ONLY[7] = '{
+      16'h0000,
+      16'h0008,
+      16'h012C,
+      16'h0404,
+      16'h040C,
+      16'h0514,
+      16'h0530
+  };
 
-  int errors = 0;
-  int checks = 0;
-  int ext_pulses = 0;
+  logic                                      clk;
+  logic                                      rst_n;
+  logic                                      psel;
+  logic                                      penable;
+  logic                                      pwrite;
+  epm_apb_addr_t                             paddr;
+  logic               [           31:0]      pwdata;
+  logic               [           31:0]      prdata;
+  logic                                      pready;
+  logic                                      pslverr;
+  logic                                      irq;
+  logic                                      enable;
+  logic               [    HOST_ID_W:0]      host_count;
+  epm_timing_t                               timing;
+  epm_refresh_cfg_t                          refresh;
+  epm_sched_cfg_t                            sched;
+  epm_host_ranges_t   [  MAX_HOSTS-1:0]      ranges;
+  epm_qos_host_t      [  MAX_HOSTS-1:0]      qos_host;
+  epm_qos_global_t                           qos_global;
+  epm_scrub_cfg_t                            scrub;
+  logic               [            1:0]      temp_in;
+  logic               [            1:0]      temp_out;
+  logic                                      ext_cmd_valid;
+  epm_extcmd_t                               ext_cmd;
+  epm_extcmd_status_t                        ext_status;
+  logic                                      ext_done;
+  epm_extent_t        [    EXTENTS-1:0]      extents;
+  logic               [CLEAR_SLOTS-1:0]      clear_active;
+  logic               [SUBCHANNELS-1:0]      fw_push;
+  epm_fw_cmd_t                               fw_cmd;
+  logic               [SUBCHANNELS-1:0][4:0] fw_count;
+  logic               [SUBCHANNELS-1:0]      fw_idle;
+  logic               [ERR_CLEAR_W-1:0]      count_clear;
+  epm_err_counts_t                           counts;
+  epm_err_report_t                           first;
+  logic               [      IRQ_W-1:0]      irq_events;
+  epm_lat_sample_t    [     NLANES-1:0]      lat;
+  logic               [     NLANES-1:0]      lane_ready;
+
+  int                                        errors = 0;
+  int                                        checks = 0;
+  int                                        ext_pulses = 0;
 
   epm_regs #(
       .NLANES  (NLANES),
@@ -139,7 +150,8 @@ module tb_epm_regs;
     logic [31:0] unused;
     logic err;
     apb(1'b1, addr, data, unused, err);
-    check(err == expect_err, $sformatf("write %h PSLVERR %0d, expected %0d", addr, err, expect_err));
+    check(err == expect_err, $sformatf("write %h PSLVERR %0d, expected %0d", addr, err, expect_err
+          ));
   endtask
 
   task automatic rd(input logic [15:0] addr, output logic [31:0] data, input bit expect_err = 0);
@@ -231,7 +243,8 @@ module tb_epm_regs;
     add(16'h2000, 32'd0, "QOS_CTRL 0");
     add(16'h2004, {16'd64, 16'd256}, "QOS_TOKEN 0");
     add(16'h2008, SWITCHED ? 32'd16 : 32'd128, "QOS_LIMIT 0");
-    add(16'h200C, SWITCHED ? {18'd0, 6'd3, 2'd0, 6'd1} : {18'd0, 6'd24, 2'd0, 6'd8}, "QOS_CREDIT 0");
+    add(16'h200C, SWITCHED ? {18'd0, 6'd3, 2'd0, 6'd1} : {18'd0, 6'd24, 2'd0, 6'd8},
+        "QOS_CREDIT 0");
     add(16'h1000, 32'd0, "RANGE_BASE 0 0");
 
     // ---- Reset values ----
@@ -277,6 +290,21 @@ module tb_epm_regs;
       rd(16'h4000 + 16'h400 * NLANES, data, 1'b1);
     end
 
+    rd(16'h0410, data, 1'b1);
+    wr(16'h0410, 32'h1, 1'b1);
+
+    // ---- Writes to read-only registers ----
+    // Listed registers answer without PSLVERR and keep their value
+    foreach (READ_ONLY[i]) begin
+      rd(READ_ONLY[i], expected);
+      wr(READ_ONLY[i], ~expected);
+      expect_rd(READ_ONLY[i], expected, "read-only register after a write");
+    end
+    rd(16'h400C, expected);
+    wr(16'h400C, ~expected);
+    expect_rd(16'h400C, expected, "histogram bin after a write");
+    expect_rd(16'h0004, 32'h0, "CTRL after writes to read-only registers");
+
     // ---- Shadow and commit ----
     wr(16'h1000 + 16'h40 * 2 + 8 * 3, 32'h8001_2345);
     wr(16'h1004 + 16'h40 * 2 + 8 * 3, 32'h0123_0010);
@@ -300,7 +328,7 @@ module tb_epm_regs;
     irq_events <= '0;
     ext_done   <= 1'b1;
     @(posedge clk);
-    ext_done   <= 1'b0;
+    ext_done <= 1'b0;
     repeat (2) @(posedge clk);
     check(irq, "IRQ not raised");
     expect_rd(16'h0540, 32'h22, "INT_STATUS after events");
@@ -311,25 +339,32 @@ module tb_epm_regs;
     check(!irq, "IRQ still raised");
 
     // ---- Error log ----
-    counts <= '{ce: 16'h1234, ue: 16'h0002, access: 16'h0003, malformed: 16'h0004,
-                scrub_ce: 16'h0105, scrub_ue: 16'hFFFF};
-    first.valid    <= 1'b1;
-    first.kind     <= ERR_UE;
-    first.scrub    <= 1'b1;
-    first.sc       <= 2'd2;
-    first.dram     <= '{rank: 1'b1, bg: 3'd5, bank: 2'd3, row: 17'h1ABCD, col: 6'h2A};
+    counts <= '{
+        ce: 16'h1234,
+        ue: 16'h0002,
+        access : 16'h0003,
+        malformed: 16'h0004,
+        scrub_ce: 16'h0105,
+        scrub_ue: 16'hFFFF
+    };
+    first.valid <= 1'b1;
+    first.kind <= ERR_UE;
+    first.scrub <= 1'b1;
+    first.sc <= 2'd2;
+    first.dram <= '{rank: 1'b1, bg: 3'd5, bank: 2'd3, row: 17'h1ABCD, col: 6'h2A};
     first.syndrome <= 8'hC3;
-    first.entry    <= 5'h15;
-    first.host     <= 4'd9;
-    first.haddr    <= 42'h2AB_CDEF_0123;
+    first.entry <= 5'h15;
+    first.host <= 4'd9;
+    first.haddr <= 42'h2AB_CDEF_0123;
     @(posedge clk);
     expect_rd(16'h0510, 32'h1234, "ERR_CE");
     expect_rd(16'h0514, 32'h0002, "ERR_UE");
     expect_rd(16'h0518, 32'h0003, "ERR_ACCESS");
     expect_rd(16'h051C, 32'h0004, "ERR_MALFORM");
     expect_rd(16'h0524, 32'hFFFF_0105, "ERR_SCRUB");
-    expect_rd(16'h0530, {8'hC3, 4'd0, 4'd9, 2'd0, 2'd3, 1'b0, 3'd5, 1'b0, 1'b1, 2'd2, 1'b1,
-                         2'd1, 1'b1}, "FIRST_INFO");
+    expect_rd(16'h0530, {
+              8'hC3, 4'd0, 4'd9, 2'd0, 2'd3, 1'b0, 3'd5, 1'b0, 1'b1, 2'd2, 1'b1, 2'd1, 1'b1},
+              "FIRST_INFO");
     expect_rd(16'h0534, {2'd0, 6'h2A, 2'd0, 5'h15, 17'h1ABCD}, "FIRST_RC");
     expect_rd(16'h0538, 32'hCDEF_0123, "FIRST_HA_LO");
     expect_rd(16'h053C, 32'h0000_02AB, "FIRST_HA_HI");
@@ -342,8 +377,10 @@ module tb_epm_regs;
     wr(16'h0400, {3'd0, 1'b1, 1'b0, 3'd1, 4'd0, 4'd5, 7'd0, 9'd300});
     repeat (2) @(posedge clk);
     check(ext_pulses == 1, "EXT_CMD produced no pulse");
-    check(ext_cmd.op == EXTCMD_ADD && ext_cmd.host == 4'd5 && ext_cmd.extent == 9'd300 &&
-          ext_cmd.clear, "EXT_CMD fields");
+    check(
+        ext_cmd.op == EXTCMD_ADD && ext_cmd.host == 4'd5 && ext_cmd.extent == 9'd300 &&
+          ext_cmd.clear,
+        "EXT_CMD fields");
     ext_status <= '{busy: 1'b1, result: EXTRES_PENDING};
     wr(16'h0400, {5'd0, 3'd2, 4'd0, 4'd5, 7'd0, 9'd300});
     repeat (2) @(posedge clk);
@@ -358,8 +395,10 @@ module tb_epm_regs;
     wr(16'h0610, {4'd0, 12'd100, 8'hA5, 8'h0D});
     wr(16'h0614, {27'd0, 1'b1, 1'b0, 3'd0});
     @(posedge clk);
-    check(fw_cmd.op == FW_MRW && fw_cmd.rank && fw_cmd.mr_addr == 8'h0D &&
-          fw_cmd.mr_data == 8'hA5 && fw_cmd.wait_cycles == 12'd100, "FWQ command fields");
+    check(
+        fw_cmd.op == FW_MRW && fw_cmd.rank && fw_cmd.mr_addr == 8'h0D &&
+          fw_cmd.mr_data == 8'hA5 && fw_cmd.wait_cycles == 12'd100,
+        "FWQ command fields");
     fw_count[2] <= 5'd16;
     wr(16'h0624, 32'h2);
     expect_rd(16'h0628, 32'h0000_0310, "FWQ_STATUS overflow");
@@ -368,7 +407,7 @@ module tb_epm_regs;
 
     // ---- Histograms ----
     wr(16'h0700, 32'd2);
-    for (int sample = 0; sample < 40; sample++) begin
+    for (int sample = 0; sample < 40; sample ++) begin
       @(posedge clk);
       lat[0] <= '{valid: 1'b1, host: SWITCHED ? 4'd3 : 4'd0, cycles: 16'(sample)};
     end
@@ -377,8 +416,8 @@ module tb_epm_regs;
     repeat (10) @(posedge clk);
     for (int bin = 0; bin < 16; bin++) begin
       expected = (bin < 10) ? 32'd4 : 32'd0;
-      expect_rd(16'h4000 + (SWITCHED ? 16'h40 * 3 : 16'h0) + 16'(4 * bin), expected,
-                $sformatf("histogram bin %0d", bin));
+      expect_rd(16'h4000 + (SWITCHED ? 16'h40 * 3 : 16'h0) + 16'(4 * bin), expected, $sformatf(
+                "histogram bin %0d", bin));
     end
 
     // ---- Temperature ----
