@@ -1,0 +1,9 @@
+# ============================================================================
+# unit.mk  Error counter unit tests
+# ============================================================================
+
+UNIT_TESTS += err_saturate
+err_saturate_TOP  := tb_epm_err_saturate
+err_saturate_SRCS := rtl/pkg/epm_pkg.sv rtl/decode/epm_decode_pkg.sv rtl/common/epm_pick_first.sv \
+                     rtl/decode/epm_dram_map.sv rtl/scrub/epm_scrub.sv $(TB_UTIL) \
+                     dv/unit/scrub/tb_epm_err_saturate.sv
