@@ -6,8 +6,6 @@
 TOP_TESTS += direct_scrub_collide
 direct_scrub_collide_BUILD := direct
 direct_scrub_collide_ARGS  := +test=scrub_collide +verilator+seed+31 $(TOP_RUN)
-# Known failure: the scrub read of the planted line does not arrive within 18,000 cycles under clears and host reads
-direct_scrub_collide_XFAIL := 1
 
 TOP_TESTS += switched_scrub_collide
 switched_scrub_collide_BUILD := switched

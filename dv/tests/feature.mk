@@ -6,8 +6,6 @@
 TOP_TESTS += direct_regs
 direct_regs_BUILD := direct
 direct_regs_ARGS  := +test=regs +verilator+seed+31 $(TOP_RUN)
-# Known failure: writes to read-only registers get PSLVERR, and 0x0410 is mapped though unlisted
-direct_regs_XFAIL := 1
 
 TOP_TESTS += switched_regs
 switched_regs_BUILD := switched
