@@ -28,6 +28,9 @@ package epm_env_pkg;
 
   localparam int END_EXTENT   = 510;
 
+  // Core cycles without a RD or a nonzero write beat that end a quiet wait
+  localparam int QUIET_DRAM_CYCLES = 64;
+
   // Regions that traffic and the background clear leave alone in a run of
   // under two million cycles, used for lines of other owners
   localparam int QUIET_REGION = 2048;
@@ -86,6 +89,11 @@ package epm_env_pkg;
     function void make_hot(input int host, input int count);
       hot[host].delete();
       for (int index = 0; index < count; index++) hot[host].push_back(own_line());
+    endfunction
+
+    // A source without a count never runs out.
+    virtual function int pending();
+      return (hosts.size() == 0) ? 0 : remaining;
     endfunction
 
     virtual function epm_host_req next(input int lane, input realtime now);
@@ -396,18 +404,21 @@ package epm_env_pkg;
     // Ending
     // ========================================================================
 
-    task wait_quiet(input int timeout_cycles = 200000);
+    // Quiet: every agent has handed out its queued requests, every sent
+    // request is answered, and the DRAM has been idle for idle_cycles.
+    task wait_quiet(input int timeout_cycles = 200000, input int idle_cycles = QUIET_DRAM_CYCLES);
       int waited;
       bit busy;
       waited = 0;
       do begin
         @(ctl.core_cb);
         waited++;
-        busy = sb.outstanding != 0;
+        busy = sb.outstanding != 0 || phy.idle_cycles() < longint'(idle_cycles);
         for (int port = 0; port < ports; port++) busy |= agents[port].has_waiting();
         if (waited > timeout_cycles) begin
           sb.in_flight_report();
-          $fatal(1, "%0d requests still in flight after %0d cycles", sb.outstanding, waited);
+          $fatal(1, "not quiet after %0d cycles: %0d requests in flight, DRAM idle for %0d cycles",
+                 waited, sb.outstanding, phy.idle_cycles());
         end
       end while (busy);
     endtask

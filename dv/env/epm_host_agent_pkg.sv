@@ -16,6 +16,11 @@ package epm_host_agent_pkg;
   // none waiting.
   virtual class epm_host_source;
     pure virtual function epm_host_req next(input int lane, input realtime now);
+
+    // Requests still to be handed out
+    virtual function int pending();
+      return 0;
+    endfunction
   endclass
 
   // Requests queued by a directed test, one queue per lane
@@ -30,6 +35,10 @@ package epm_host_agent_pkg;
       int total = 0;
       foreach (items[lane]) total += items[lane].size();
       return total;
+    endfunction
+
+    virtual function int pending();
+      return size();
     endfunction
 
     virtual function epm_host_req next(input int lane, input realtime now);
@@ -156,9 +165,10 @@ package epm_host_agent_pkg;
       return !busy;
     endfunction
 
+    // A paused agent hands out nothing, so its source does not count.
     function bit has_waiting();
       bit busy;
-      busy = urgent.size() != 0;
+      busy = urgent.size() != 0 || (source != null && !paused && source.pending() != 0);
       for (int lane = 0; lane < lanes; lane++) busy |= waiting[lane] != null;
       return busy;
     endfunction

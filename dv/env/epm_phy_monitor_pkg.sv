@@ -28,11 +28,16 @@ package epm_phy_monitor_pkg;
     longint unsigned       refreshes [SUBCHANNELS];
     int                    beat_count[SUBCHANNELS];
 
+    // Last cycle with a RD or a write beat of nonzero data. Zero writes of
+    // the background clear run for milliseconds, so they do not count.
+    longint unsigned       last_access;
+
     function new(input virtual epm_phy_mon_if vif);
       this.vif  = vif;
       recording = 1'b0;
       record_sc = 0;
       cycles    = 0;
+      last_access = 0;
       foreach (reads[sc]) begin
         reads[sc]      = 0;
         writes[sc]     = 0;
@@ -60,7 +65,10 @@ package epm_phy_monitor_pkg;
           for (int slot = 0; slot < SLOTS; slot++) begin
             cmd = vif.cb.cmd[sc][slot];
             if (cmd.cmd == CMD_NOP) continue;
-            if (cmd.cmd == CMD_RD) reads[sc]++;
+            if (cmd.cmd == CMD_RD) begin
+              reads[sc]++;
+              last_access = cycles;
+            end
             if (cmd.cmd == CMD_WR) writes[sc]++;
             if (cmd.cmd == CMD_REFAB || cmd.cmd == CMD_REFSB) refreshes[sc]++;
             if (recording && sc == record_sc) begin
@@ -69,6 +77,11 @@ package epm_phy_monitor_pkg;
               event_record.cmd = cmd;
               event_record.at  = launch + slot * CORE_PERIOD_PS / SLOTS;
               events.push_back(event_record);
+            end
+          end
+          for (int beat = 0; beat < BEATS_PER_CYCLE; beat++) begin
+            if (vif.cb.wrdata_en[sc][beat] === 1'b1 && vif.cb.wrdata[sc][beat] != '0) begin
+              last_access = cycles;
             end
           end
           for (int beat = 0; beat < BEATS_PER_CYCLE; beat++) begin
@@ -81,6 +94,10 @@ package epm_phy_monitor_pkg;
         end
       end
     endtask
+
+    function longint unsigned idle_cycles();
+      return cycles - last_access;
+    endfunction
 
     // First command of a kind to a bank after a time
     function epm_phy_event find(input int sc, input epm_cmd_e kind, input epm_dram_addr_t dram,

@@ -30,3 +30,5 @@
 
   assign phy_mon.cmd          = phy_cmd;
   assign phy_mon.rddata_valid = phy_rddata_valid;
+  assign phy_mon.wrdata       = phy_wrdata;
+  assign phy_mon.wrdata_en    = phy_wrdata_en;

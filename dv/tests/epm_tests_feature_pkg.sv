@@ -389,6 +389,12 @@ package epm_tests_feature_pkg;
       foreach (left[host, cls]) left[host][cls] = 0;
     endfunction
 
+    virtual function int pending();
+      int total = 0;
+      foreach (left[host, cls]) total += left[host][cls];
+      return total;
+    endfunction
+
     virtual function epm_host_req next(input int lane, input realtime now);
       epm_host_req req;
       int          host;
