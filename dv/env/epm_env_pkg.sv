@@ -293,6 +293,7 @@ package epm_env_pkg;
       forever begin
         @(ctl.core_cb);
         core_cycles++;
+        sb.tick($realtime);
         if (core_cycles > cycle_limit) begin
           sb.in_flight_report();
           $fatal(1, "watchdog: %s ran past %0d core cycles", test_name, cycle_limit);
@@ -465,6 +466,7 @@ package epm_env_pkg;
       void'(sb.check_sentinels());
       sb.check_image($realtime, compared, skipped);
       print_statistics();
+      epm_log::info(sb.hints.summary());
       epm_log::info($sformatf("%0d sentinel lines checked, %0d written lines compared with the DRAM image, %0d left out with more than one legal value",
                               sb.sentinels.size(), compared, skipped));
       if (epm_log::errors != 0) $fatal(1, "%s failed with %0d errors", test_name, epm_log::errors);

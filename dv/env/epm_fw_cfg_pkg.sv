@@ -87,6 +87,7 @@ package epm_fw_cfg_pkg;
     // Shadow copies, applied to the model at commit
     epm_range_t    shadow_range[MAX_HOSTS][RANGES];
     bit            shadow_lat  [MAX_HOSTS];
+    epm_qos_host_t shadow_qos  [MAX_HOSTS];
 
     int            fwq_timeout;
     int            ext_timeout;
@@ -102,6 +103,11 @@ package epm_fw_cfg_pkg;
     function void forget_shadows();
       foreach (shadow_range[host, number]) shadow_range[host][number] = '0;
       foreach (shadow_lat[host]) shadow_lat[host] = 1'b0;
+      foreach (shadow_qos[host]) begin
+        shadow_qos[host]             = '0;
+        shadow_qos[host].token_rate  = 16'd256;
+        shadow_qos[host].token_depth = 16'd64;
+      end
     endfunction
 
     // ---- Timing and refresh ----
@@ -160,6 +166,7 @@ package epm_fw_cfg_pkg;
       apb.write(qos_addr(host, QOS_LIMIT_OFS), {23'h0, qos.read_limit});
       apb.write(qos_addr(host, QOS_CREDIT_OFS), {18'h0, qos.credits_bw, 2'h0, qos.credits_lat});
       shadow_lat[host] = qos.lat_enable;
+      shadow_qos[host] = qos;
     endtask
 
     // The commit lands between two requests; the testbench changes no
@@ -169,6 +176,10 @@ package epm_fw_cfg_pkg;
       apb.write(REG_COMMIT, 32'h1);
       foreach (shadow_range[host, number]) model.set_range(host, number, shadow_range[host][number]);
       foreach (shadow_lat[host]) model.set_lat_enable(host, shadow_lat[host]);
+      foreach (shadow_qos[host]) begin
+        model.set_tokens(host, int'(shadow_qos[host].token_rate),
+                         int'(shadow_qos[host].token_depth), shadow_qos[host].cap_mode);
+      end
       model.commit_end($realtime);
     endtask
 

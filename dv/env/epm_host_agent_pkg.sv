@@ -231,6 +231,7 @@ package epm_host_agent_pkg;
         first_send_class = -1;
         grant_initial();
         sb.ready(port, now);
+        hint_start(now);
       end
 
       for (int lane = 0; lane < lanes; lane++) begin
@@ -246,6 +247,18 @@ package epm_host_agent_pkg;
       for (int lane = 0; lane < lanes; lane++) begin
         grant_response_credit(lane);
         send_request(lane, now);
+      end
+    endfunction
+
+    local function void hint_start(input realtime now);
+      int total;
+      total = 0;
+      foreach (host_ids[index]) begin
+        total += credit_limit[host_ids[index]][CLASS_LAT] + credit_limit[host_ids[index]][CLASS_BW];
+      end
+      foreach (host_ids[index]) begin
+        sb.hints.port_up(host_ids[index], credit_limit[host_ids[index]][CLASS_LAT],
+                         credit_limit[host_ids[index]][CLASS_BW], total, now);
       end
     endfunction
 
@@ -273,6 +286,7 @@ package epm_host_agent_pkg;
       end
       if (first_credit_time[host][cls] == NEVER) first_credit_time[host][cls] = now;
       credits[host][cls]++;
+      sb.hints.credit(host, epm_class_e'(cls));
       if (credits[host][cls] > credit_limit[host][cls]) begin
         epm_log::error($sformatf("port %0d host %0d holds %0d %s credits, more than the %0d advertised",
                                  port, host, credits[host][cls], cls ? "latency" : "bandwidth",

@@ -83,6 +83,9 @@ package epm_pool_model_pkg;
     // ---- Configuration, as applied by commit ----
     epm_range_t     ranges    [MAX_HOSTS][RANGES];
     bit             lat_enable[MAX_HOSTS];
+    int             token_rate[MAX_HOSTS];
+    int             token_depth[MAX_HOSTS];
+    bit             cap_mode  [MAX_HOSTS];
     int             host_count;
     int             build_hosts;
 
@@ -121,7 +124,10 @@ package epm_pool_model_pkg;
       epm_ext_epoch epoch;
       host_count = build_hosts;
       for (int host = 0; host < MAX_HOSTS; host++) begin
-        lat_enable[host] = 1'b0;
+        lat_enable[host]  = 1'b0;
+        token_rate[host]  = 256;
+        token_depth[host] = 64;
+        cap_mode[host]    = 1'b0;
         for (int range = 0; range < RANGES; range++) ranges[host][range] = '0;
       end
       for (int extent = 0; extent < EXTENTS; extent++) begin
@@ -148,6 +154,12 @@ package epm_pool_model_pkg;
 
     function void set_lat_enable(input int host, input bit enable);
       lat_enable[host] = enable;
+    endfunction
+
+    function void set_tokens(input int host, input int rate, input int depth, input bit cap);
+      token_rate[host]  = rate;
+      token_depth[host] = depth;
+      cap_mode[host]    = cap;
     endfunction
 
     // ========================================================================

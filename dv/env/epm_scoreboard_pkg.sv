@@ -38,6 +38,330 @@ package epm_scoreboard_pkg;
   endclass
 
   // ==========================================================================
+  // Load hint bounds
+  // ==========================================================================
+
+  // The crossings have no specified latency, so the bounds assume that a
+  // request is in the pool within HINT_IN_CYCLES core cycles of being sent
+  // and that a credit return reaches the host within HINT_OUT_CYCLES plus
+  // one host cycle for every credit of the port that may queue ahead of it.
+  localparam int HINT_IN_CYCLES  = 24;
+  localparam int HINT_OUT_CYCLES = 24;
+  localparam int HINT_LAG_CYCLES = 128;
+  localparam int HINT_RING       = 16384;
+  localparam int LINE_TOKENS     = 256;
+
+  // Read entries that may be in use besides host reads (one scrub line), and
+  // write entries that may all be in use
+  localparam int HINT_SCRUB_READS   = 1;
+  localparam int HINT_WRITE_ENTRIES = 128;
+
+  typedef struct {
+    int      host;
+    int      hint;
+    realtime sent;
+    realtime at;
+  } epm_hint_rec_t;
+
+  // Pool level of section 12.3 for Q requests against C credits
+  function automatic int pool_level(input int queued, input int credits);
+    if (queued > 0 && 4 * queued >= 3 * credits) return 3;
+    if (queued > 0 && 4 * queued >= 2 * credits) return 2;
+    if (queued > 0 && 4 * queued >= credits) return 1;
+    return 0;
+  endfunction
+
+  // Every core cycle each host gets an upper bound of its hint, and, one lag
+  // later, a lower bound. A response is checked against the bounds of every
+  // cycle from its request's send to its arrival.
+  class epm_hint_check;
+    epm_pool_model   model;
+    int              hosts;
+
+    longint          cycle;
+    realtime         now;
+
+    // ---- Per host, since its port last became ready ----
+    bit              up          [MAX_HOSTS];
+    realtime         up_since    [MAX_HOSTS];
+    int              port_total  [MAX_HOSTS];
+    int              credit_cap  [MAX_HOSTS][2];
+    int              sent_all    [MAX_HOSTS][2];
+    int              sent_early  [MAX_HOSTS][2];
+    realtime         sent_ok     [MAX_HOSTS][2][$];
+    int              credits_seen[MAX_HOSTS][2];
+    int              bw_last     [MAX_HOSTS];
+    longint          token_sum   [MAX_HOSTS];
+    longint          token_dip   [MAX_HOSTS];
+
+    // ---- Host reads that may hold a tracker entry ----
+    int              reads_open;
+    realtime         read_release[$];
+    int              reads_lost  [MAX_HOSTS];
+
+    // ---- Shadow commits ----
+    realtime         commit_seen;
+    bit              commit_open;
+    realtime         commit_end;
+
+    // ---- Bounds by cycle, and responses waiting for them ----
+    byte             bound_hi    [MAX_HOSTS][HINT_RING];
+    byte             bound_lo    [MAX_HOSTS][HINT_RING];
+    epm_hint_rec_t   waiting     [$];
+
+    // ---- Results ----
+    int              checked;
+    int              bound_below_severe;
+    int              bound_above_light;
+    int              skipped_long;
+    int              errors;
+
+    function new(input epm_pool_model model);
+      this.model  = model;
+      hosts       = model.build_hosts;
+      cycle       = 0;
+      now         = 0.0;
+      reads_open  = 0;
+      commit_seen = model.config_from;
+      commit_open = 1'b0;
+      commit_end  = 0.0;
+      checked            = 0;
+      bound_below_severe = 0;
+      bound_above_light  = 0;
+      skipped_long       = 0;
+      errors             = 0;
+      foreach (up[host]) begin
+        up[host]         = 1'b0;
+        reads_lost[host] = 0;
+      end
+      foreach (bound_hi[host, index]) begin
+        bound_hi[host][index] = 3;
+        bound_lo[host][index] = 0;
+      end
+    endfunction
+
+    // ========================================================================
+    // Port events
+    // ========================================================================
+
+    function void port_up(input int host, input int credits_lat, input int credits_bw,
+                          input int total, input realtime at);
+      up[host]                    = 1'b1;
+      up_since[host]              = at;
+      port_total[host]            = total;
+      credit_cap[host][CLASS_LAT] = credits_lat;
+      credit_cap[host][CLASS_BW]  = credits_bw;
+      for (int cls = 0; cls < 2; cls++) begin
+        sent_all[host][cls]     = 0;
+        sent_early[host][cls]   = 0;
+        credits_seen[host][cls] = 0;
+        sent_ok[host][cls].delete();
+      end
+      bw_last[host]   = 0;
+      token_sum[host] = 0;
+      token_dip[host] = 0;
+      reads_open -= reads_lost[host];
+      reads_lost[host] = 0;
+    endfunction
+
+    // Reads of a port that went down hold their entries until it is ready again
+    function void port_down(input int host, input int reads);
+      up[host] = 1'b0;
+      reads_lost[host] += reads;
+    endfunction
+
+    function void sent(input int host, input epm_class_e cls, input bit passes_decode,
+                       input bit is_read, input realtime at);
+      sent_all[host][cls]++;
+      if (passes_decode) sent_ok[host][cls].push_back(at);
+      if (passes_decode && is_read) reads_open++;
+    endfunction
+
+    function void credit(input int host, input epm_class_e cls);
+      credits_seen[host][cls]++;
+    endfunction
+
+    // A read entry may be freed some cycles after its response left
+    function void read_answered(input realtime at);
+      read_release.push_back(at + 16 * CORE_PERIOD_PS);
+    endfunction
+
+    function void response(input int host, input int hint, input realtime sent,
+                           input realtime at);
+      waiting.push_back('{host, hint, sent, at});
+    endfunction
+
+    // ========================================================================
+    // Bounds of one cycle
+    // ========================================================================
+
+    local function int out_cycles(input int host);
+      return HINT_OUT_CYCLES + (12 * port_total[host] + 9) / 10;
+    endfunction
+
+    // Requests of the host that may be in the pool now
+    local function int queued_max(input int host, input int cls);
+      return sent_all[host][cls] - ((credits_seen[host][cls] > credit_cap[host][cls]) ?
+                                    credits_seen[host][cls] - credit_cap[host][cls] : 0);
+    endfunction
+
+    local function int upper_bound(input int host);
+      int     queued;
+      int     tokens;
+      int     tracker;
+      longint depth;
+      longint bucket;
+      if (!up[host]) return 3;
+      queued = queued_max(host, CLASS_LAT) + queued_max(host, CLASS_BW);
+
+      // Lowest bucket: every request that may have been admitted spends,
+      // the credits outstanding at the start of a span included
+      depth  = longint'(model.token_depth[host]) * LINE_TOKENS;
+      bucket = depth - longint'(credit_cap[host][CLASS_BW]) * LINE_TOKENS + token_dip[host];
+      if (-longint'(1 + credit_cap[host][CLASS_BW]) * LINE_TOKENS + token_sum[host] < bucket) begin
+        bucket = -longint'(1 + credit_cap[host][CLASS_BW]) * LINE_TOKENS + token_sum[host];
+      end
+      if (depth < bucket) bucket = depth;
+      tokens = 0;
+      if (queued_max(host, CLASS_BW) > 0 && (commit_open || bucket < LINE_TOKENS)) begin
+        tokens = (commit_open || model.cap_mode[host]) ? 2 : 1;
+      end
+
+      // Fewest free entries: every write entry and every open host read used
+      tracker = 0;
+      if (256 - HINT_WRITE_ENTRIES - HINT_SCRUB_READS - reads_open < 64) tracker = 1;
+      if (256 - HINT_WRITE_ENTRIES - HINT_SCRUB_READS - reads_open < 16) tracker = 2;
+
+      return max3(pool_level(queued, credit_cap[host][CLASS_LAT] + credit_cap[host][CLASS_BW]),
+                  tokens, tracker);
+    endfunction
+
+    // Pool level from requests certainly pooled at now - out_cycles
+    local function int lower_bound(input int host, input bit commit_near);
+      realtime at;
+      realtime adverts;
+      int      queued;
+      int      returned;
+      if (!up[host] || commit_near) return 0;
+      at      = now - out_cycles(host) * CORE_PERIOD_PS;
+      adverts = up_since[host] + (1.2 * port_total[host] + HINT_OUT_CYCLES) * CORE_PERIOD_PS;
+      if (at - HINT_IN_CYCLES * CORE_PERIOD_PS < adverts) return 0;
+      queued = 0;
+      for (int cls = 0; cls < 2; cls++) begin
+        while (sent_ok[host][cls].size() != 0 &&
+               sent_ok[host][cls][0] <= at - HINT_IN_CYCLES * CORE_PERIOD_PS) begin
+          void'(sent_ok[host][cls].pop_front());
+          sent_early[host][cls]++;
+        end
+        returned = credits_seen[host][cls] - credit_cap[host][cls];
+        if (sent_early[host][cls] > returned) queued += sent_early[host][cls] - returned;
+      end
+      return pool_level(queued, credit_cap[host][CLASS_LAT] + credit_cap[host][CLASS_BW]);
+    endfunction
+
+    static function int max3(input int first, input int second, input int third);
+      int value;
+      value = first;
+      if (second > value) value = second;
+      if (third > value) value = third;
+      return value;
+    endfunction
+
+    // Commits restart the token spans
+    function void sync_commit();
+      if (model.config_from != commit_seen) begin
+        commit_seen = model.config_from;
+        commit_open = 1'b1;
+        foreach (token_sum[host]) begin
+          token_sum[host] = 0;
+          token_dip[host] = 0;
+        end
+      end
+      if (commit_open && model.configs.size() != 0 && model.configs[$].live_to != NEVER) begin
+        commit_open = 1'b0;
+        commit_end  = model.configs[$].live_to;
+      end
+
+    endfunction
+
+    // One core cycle; commit_near is set while a request sent before the
+    // last commit ended may still be in flight.
+    function void tick(input realtime at, input bit commit_near);
+      int bw_new;
+      cycle++;
+      now = at;
+
+      while (read_release.size() != 0 && read_release[0] <= now) begin
+        void'(read_release.pop_front());
+        reads_open--;
+      end
+
+      for (int host = 0; host < hosts; host++) begin
+        if (up[host]) begin
+          bw_new          = sent_all[host][CLASS_BW] - bw_last[host];
+          bw_last[host]   = sent_all[host][CLASS_BW];
+          token_sum[host] += longint'(model.token_rate[host]) - longint'(bw_new) * LINE_TOKENS;
+          token_dip[host] += longint'(model.token_rate[host]) - longint'(bw_new) * LINE_TOKENS;
+          if (token_dip[host] > 0) token_dip[host] = 0;
+        end
+        bound_hi[host][cycle % HINT_RING] = byte'(upper_bound(host));
+        bound_lo[host][cycle % HINT_RING] = 0;
+        if (up[host]) begin
+          bound_lo[host][(cycle - out_cycles(host)) % HINT_RING] =
+              byte'(lower_bound(host, commit_open || commit_near));
+        end
+      end
+      check_waiting();
+    endfunction
+
+    local function longint index_of(input realtime at);
+      return cycle - longint'((now - at) / CORE_PERIOD_PS);
+    endfunction
+
+    local function void check_waiting();
+      longint first;
+      longint last;
+      int     high;
+      int     low;
+      while (waiting.size() != 0 && index_of(waiting[0].at) + HINT_LAG_CYCLES <= cycle) begin
+        first = index_of(waiting[0].sent) - 3;
+        last  = index_of(waiting[0].at) + 1;
+        if (last - first > HINT_RING - 2 * HINT_LAG_CYCLES || first < 1) begin
+          skipped_long++;
+          void'(waiting.pop_front());
+          continue;
+        end
+        high = 0;
+        low  = 3;
+        for (longint index = first; index <= last; index++) begin
+          if (bound_hi[waiting[0].host][index % HINT_RING] > high) begin
+            high = bound_hi[waiting[0].host][index % HINT_RING];
+          end
+          if (bound_lo[waiting[0].host][index % HINT_RING] < low) begin
+            low = bound_lo[waiting[0].host][index % HINT_RING];
+          end
+        end
+        checked++;
+        if (high < 3) bound_below_severe++;
+        if (low > 0) bound_above_light++;
+        if (waiting[0].hint > high || waiting[0].hint < low) begin
+          errors++;
+          epm_log::error($sformatf(
+                         "host %0d response at %0t (request sent at %0t): load hint %0d, the rule allows %0d to %0d",
+                         waiting[0].host, waiting[0].at, waiting[0].sent, waiting[0].hint, low,
+                         high));
+        end
+        void'(waiting.pop_front());
+      end
+    endfunction
+
+    function string summary();
+      return $sformatf("%0d load hints checked (%0d bounded below severe, %0d above light), %0d with a window too long to check",
+                       checked, bound_below_severe, bound_above_light, skipped_long);
+    endfunction
+  endclass
+
+  // ==========================================================================
   // Scoreboard
   // ==========================================================================
 
@@ -78,6 +402,10 @@ package epm_scoreboard_pkg;
     epm_lat_rec_t  lat_samples  [$];
 
     bit            trace;
+    epm_hint_check hints;
+    realtime       commit_checked;
+    bit            commit_near;
+    realtime       commit_quiet;
 
     function new(input epm_pool_model model, input epm_backdoor backdoor, input int ports,
                  input bit direct);
@@ -87,6 +415,10 @@ package epm_scoreboard_pkg;
       this.direct   = direct;
       outstanding   = 0;
       trace         = $test$plusargs("sb_trace");
+      hints         = new(model);
+      commit_checked = 0.0;
+      commit_near    = 1'b0;
+      commit_quiet   = -1.0e9;
       clear_statistics();
     endfunction
 
@@ -134,12 +466,14 @@ package epm_scoreboard_pkg;
       // Checks 1 to 4
       if (item.decode.malformed || inflight[item.host][req.tag] != null) begin
         malformed[item.host][req.tag].push_back(item);
+        hints.sent(item.host, req.cls, 1'b0, 1'b0, req.sent);
         return;
       end
 
       // Checks 5 to 7
       inflight[item.host][req.tag] = item;
       item.decode_error = !item.decode.hit || item.decode.past_end;
+      hints.sent(item.host, req.cls, !item.decode_error, req.opcode == OPC_READ, req.sent);
       if (item.decode_error) return;
       // A write that may still be refused, or that may reach an extent
       // being added while it is on its way, is recorded as optional.
@@ -187,6 +521,7 @@ package epm_scoreboard_pkg;
           (rsp.status == STS_MALFORMED || inflight[host][rsp.tag] == null)) begin
         item = malformed[host][rsp.tag].pop_front();
         outstanding--;
+        hints.response(host, int'(rsp.hint), item.req.sent, now);
         what = $sformatf("%s (malformed)", item.req.text());
         if (item.req.lane != lane) begin
           epm_log::error($sformatf("%s: response on lane %0d", what, lane));
@@ -210,6 +545,8 @@ package epm_scoreboard_pkg;
       end
       inflight[host][rsp.tag] = null;
       answered_at[host][rsp.tag] = now;
+      hints.response(host, int'(rsp.hint), item.req.sent, now);
+      if (!item.decode_error && item.req.opcode == OPC_READ) hints.read_answered(now);
       item.req.answered   = now;
       item.req.rsp_status = rsp.status;
       item.req.rsp_data   = rsp.data;
@@ -300,8 +637,17 @@ package epm_scoreboard_pkg;
 
     // Every tag of the port is abandoned when o_port_ready falls
     function void abandon(input int port, input realtime now);
+      int reads;
       for (int host = 0; host < MAX_HOSTS; host++) begin
         if (direct && host != port) continue;
+        reads = 0;
+        foreach (inflight[host][tag]) begin
+          if (inflight[host][tag] != null && !inflight[host][tag].decode_error &&
+              inflight[host][tag].req.opcode == OPC_READ) begin
+            reads++;
+          end
+        end
+        hints.port_down(host, reads);
         for (int tag = 0; tag < TAGS; tag++) begin
           if (inflight[host][tag] != null) begin
             if (inflight[host][tag].write != null) begin
@@ -451,6 +797,32 @@ package epm_scoreboard_pkg;
         reads_checked++;
       end
       return 1'b1;
+    endfunction
+
+    // Whether a request sent at or before a time is still in flight
+    function bit in_flight_since(input realtime at);
+      foreach (inflight[host, tag]) begin
+        if (inflight[host][tag] != null && inflight[host][tag].req.sent <= at) return 1'b1;
+        foreach (malformed[host][tag][index]) begin
+          if (malformed[host][tag][index].req.sent <= at) return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // Once a core cycle; requests in flight across a commit may have left
+    // the pool for an error response, so the lower bounds wait for them.
+    function void tick(input realtime now);
+      hints.sync_commit();
+      if (hints.commit_end != commit_checked) begin
+        commit_checked = hints.commit_end;
+        commit_near    = 1'b1;
+      end
+      if (commit_near) begin
+        commit_near = in_flight_since(commit_checked);
+        if (!commit_near) commit_quiet = now;
+      end
+      hints.tick(now, commit_near || now - commit_quiet < 2 * HINT_LAG_CYCLES * CORE_PERIOD_PS);
     endfunction
 
     function void in_flight_report();
