@@ -96,7 +96,26 @@ if {[llength $host_clocks] > 0} {
   }
 }
 
-foreach port [concat [all_inputs] [all_outputs]] {
+# Core-clock inputs get their budget as a maximum and minimum delay from the
+# port, which with ideal clocks equals an input delay of the same share. The
+# table inputs of the decoder, tracker and extent manager are tens of
+# thousands of ports, and one input delay per port slows OpenSTA's arrival
+# search from seconds to hours.
+set core_inputs {}
+foreach port [all_inputs] {
+  if {![info exists constrained([get_full_name $port])]} {
+    lappend core_inputs $port
+  }
+}
+if {[llength $core_inputs] > 0} {
+  set_driving_cell -lib_cell $port_driver $core_inputs
+  set core_clock [get_clocks core_clk]
+  set_max_delay -from $core_inputs -to $core_clock \
+    [expr {(1.0 - $input_max_share) * $core_period}]
+  set_min_delay -from $core_inputs -to $core_clock [expr {-$input_min}]
+}
+
+foreach port [all_outputs] {
   if {![info exists constrained([get_full_name $port])]} {
     constrain_port $port core_clk $core_period
   }

@@ -8,7 +8,8 @@ set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 missing=0
 
-printf '%-22s %8s %7s %7s  %-34s %s\n' design cells flops macros "worst setup WC (clock group ps)" \
+printf '%-22s %8s %8s %7s %7s  %-34s %s\n' design cells "area um2" flops macros \
+  "worst setup WC (clock group ps)" \
   "worst hold BC (ps)"
 for design in "$@"; do
   name=epm_${design/\//_}
@@ -22,6 +23,7 @@ for design in "$@"; do
     $1 == "cells"  { cells = $2 }
     $1 == "flops"  { flops = $2 }
     $1 == "macros" { macros = $2 }
+    $1 == "area_um2" { area = $2 }
     $1 == "setup" && $5 ~ /^-?[0-9]+$/ && (setup == "" || $5 + 0 < setup_ps) {
       setup_ps = $5 + 0; setup = $3 " " $4 " " $5
     }
@@ -31,7 +33,7 @@ for design in "$@"; do
     END {
       if (setup == "") setup = "no constrained path"
       if (hold == "") hold = "no constrained path"
-      printf "%-22s %8s %7s %7s  %-34s %s\n", name, cells, flops, macros, setup, hold
+      printf "%-22s %8s %8s %7s %7s  %-34s %s\n", name, cells, area, flops, macros, setup, hold
     }' "$report"
 done
 

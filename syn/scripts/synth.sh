@@ -62,4 +62,4 @@ fi
 
 # ---- Summary ----
 echo "synth: $name (${minutes} min)"
-sed -n '/^cells\|^flops\|^macros\|^setup\|^hold\|^worst/p' "$report" | sed 's/^/  /'
+sed -n '/^cells\|^area\|^flops\|^macros\|^setup\|^hold\|^worst/p' "$report" | sed 's/^/  /'

@@ -80,8 +80,11 @@ proc ps {value} {
 set cells [get_cells *]
 set macros 0
 set flops 0
+set area 0.0
 foreach cell $cells {
-  set ref [get_property [get_lib_cells -of_objects $cell] name]
+  set lib_cell [get_lib_cells -of_objects $cell]
+  set ref [get_property $lib_cell name]
+  set area [expr {$area + [get_property $lib_cell area]}]
   if {[string match fakeregfile* $ref]} {
     incr macros
   } elseif {[string match DFF* $ref]} {
@@ -94,60 +97,79 @@ puts $out [format "%-24s %s" design $design]
 puts $out [format "%-24s %d" cells [llength $cells]]
 puts $out [format "%-24s %d" flops $flops]
 puts $out [format "%-24s %d" macros $macros]
+puts $out [format "%-24s %.0f" area_um2 $area]
 
-# ---- Path groups ----
-# Port budgets at a unit boundary are estimates, so each path type is its own
-# group and register-to-register paths are read apart from the others.
-set inputs    [all_inputs -no_clocks]
-set outputs   [all_outputs]
-set registers [all_registers]
-group_path -name reg2reg -from $registers -to $registers
-group_path -name in2reg -from $inputs -to $registers
-group_path -name reg2out -from $registers -to $outputs
-group_path -name in2out -from $inputs -to $outputs
-
+# ---- Path types ----
+# Each path end is typed by its start and end, not by group_path. OpenSTA
+# slows sharply with tens of thousands of constrained ports (the table inputs
+# of the decoder and extent manager), and every filtered search repeats the
+# whole arrival search, so each corner is searched once, unfiltered.
 proc group_of {path_end} {
   set from [expr {[sta::Pin_is_top_level_port [get_property $path_end startpoint]] ? "in" : "reg"}]
   set to [expr {[sta::Pin_is_top_level_port [get_property $path_end endpoint]] ? "out" : "reg"}]
   return "${from}2${to}"
 }
 
-# ---- Worst slack per clock ----
-# Setup at WC and hold at BC, for each capture clock and path group
+# ---- Worst slack per clock and path type ----
+# Setup at WC and hold at BC. A type that has no path among the worst
+# $searched endpoints of its clock is reported as such, never as met.
+set searched 2000
+set setup_rows {}
 foreach {check corner delay} {setup WC max hold BC min} {
+  set ends [find_timing_paths -path_delay $delay -corner $corner -group_path_count $searched \
+              -endpoint_path_count 1 -sort_by_slack]
+  set worst [dict create]
+  set counts [dict create]
+  foreach path_end $ends {
+    set clock [clock_name $path_end]
+    set group [group_of $path_end]
+    set slack [ps [sta::PathEnd_slack $path_end]]
+    dict incr counts $clock
+    if {![dict exists $worst "$clock $group"]} {
+      dict set worst "$clock $group" $slack
+    }
+    # Path ends are freed by the next search, so the setup rows are kept as text
+    if {$check eq "setup"} {
+      lassign [path_ends $path_end] start end
+      lappend setup_rows [list $slack $group $clock [unit_of $end] $start $end \
+        [expr {[llength $setup_rows] < $listed ? [path_depth $path_end] : 0}]]
+    }
+  }
   foreach clock [get_clocks *] {
     set clock_name [get_name $clock]
-    set found 0
-    foreach path_end [find_timing_paths -path_delay $delay -corner $corner -to $clock \
-                        -group_path_count 1 -endpoint_path_count 1] {
-      set slack [sta::PathEnd_slack $path_end]
-      set verdict [expr {$slack < 0 ? "VIOLATED" : "met"}]
-      puts $out [format "%-24s %-12s %-8s %8s ps  %s" "$check $corner" $clock_name \
-        [group_of $path_end] [ps $slack] $verdict]
-      incr found
-    }
-    if {$found == 0} {
-      puts $out [format "%-24s %-12s %s" "$check $corner" $clock_name "no constrained path"]
+    foreach group {reg2reg in2reg reg2out in2out} {
+      set key "$clock_name $group"
+      if {[dict exists $worst $key]} {
+        set slack [dict get $worst $key]
+        set verdict [expr {$slack < 0 ? "VIOLATED" : "met"}]
+        puts $out [format "%-24s %-12s %-8s %8s ps  %s" "$check $corner" $clock_name $group \
+          $slack $verdict]
+      } elseif {[dict exists $counts $clock_name] && [dict get $counts $clock_name] >= $searched} {
+        puts $out [format "%-24s %-12s %-8s %s" "$check $corner" $clock_name $group \
+          "not among the worst $searched endpoints"]
+      } else {
+        puts $out [format "%-24s %-12s %-8s %s" "$check $corner" $clock_name $group \
+          "no constrained path"]
+      }
     }
   }
 }
 
 # ---- Worst setup paths by unit ----
-# One path per endpoint, worst first within each group
+# One path per endpoint, worst first
 set unit_worst [dict create]
 puts $out ""
 puts $out [format "%-8s %-5s %-8s %-12s %-12s %s" slack depth group clock unit "start -> end"]
-foreach path_end [find_timing_paths -path_delay max -corner WC -group_path_count $listed \
-                    -endpoint_path_count 1 -sort_by_slack] {
-  lassign [path_ends $path_end] start end
-  set unit [unit_of $end]
-  set group [group_of $path_end]
-  set slack [ps [sta::PathEnd_slack $path_end]]
+foreach row $setup_rows {
+  lassign $row slack group clock unit start end depth
   if {![dict exists $unit_worst "$unit $group"]} {
     dict set unit_worst "$unit $group" $slack
   }
-  puts $out [format "%-8s %-5d %-8s %-12s %-12s %s -> %s" $slack [path_depth $path_end] $group \
-    [clock_name $path_end] $unit $start $end]
+}
+foreach row [lrange $setup_rows 0 [expr {$listed - 1}]] {
+  lassign $row slack group clock unit start end depth
+  puts $out [format "%-8s %-5d %-8s %-12s %-12s %s -> %s" $slack $depth $group $clock $unit \
+    $start $end]
 }
 
 puts $out ""
