@@ -14,6 +14,8 @@ package epm_test_base_pkg;
   import epm_phy_monitor_pkg::*;
   import epm_env_pkg::*;
 
+  localparam int STATUS_CLEARING = 12;
+
   // ==========================================================================
   // Base
   // ==========================================================================
@@ -57,6 +59,83 @@ package epm_test_base_pkg;
 
     function epm_haddr_t own_line(input int region, input int line);
       return haddr_make(UNIT_OWN, region, line);
+    endfunction
+
+    function epm_dline_t own_dline(input int host, input epm_haddr_t addr);
+      return dline_make(epm_extent_id_t'(own_extent(host)), addr);
+    endfunction
+
+    // Host whose foreign range leads to a host's own extent
+    function int foreign_of(input int host);
+      foreach (env.mem_hosts[index]) if (env.next_mem_host(env.mem_hosts[index]) == host) begin
+        return env.mem_hosts[index];
+      end
+      return -1;
+    endfunction
+
+    // Extent command written without waiting for its end
+    task command_start(input epm_extcmd_e op, input int host, input int extent, input bit clear,
+                       output epm_extres_e expected);
+      epm_extcmd_t command;
+      command.op     = op;
+      command.clear  = clear;
+      command.host   = epm_host_t'(host);
+      command.extent = epm_extent_id_t'(extent);
+      expected       = env.model.command_start(command, $realtime);
+      env.apb.write(REG_EXT_CMD, {3'h0, clear, 1'b0, 3'(op), 4'h0, epm_host_t'(host), 7'h0,
+                                  epm_extent_id_t'(extent)});
+    endtask
+
+    // Polls EXT_STATUS until the command ends; a command still busy after
+    // the timeout is an error, and the wait goes on.
+    task command_wait(input string what, input epm_extres_e expected, input int timeout_cycles,
+                      output int waited);
+      logic [31:0] status;
+      epm_extres_e result;
+      bit          late;
+      realtime     start;
+      start = $realtime;
+      late  = 1'b0;
+      do begin
+        env.apb.read(REG_EXT_STATUS, status);
+        waited = int'(($realtime - start) / CORE_PERIOD_PS);
+        if (waited > timeout_cycles && !late) begin
+          epm_log::error($sformatf("%s still busy after %0d cycles", what, waited));
+          late = 1'b1;
+        end
+        if (waited > 20 * timeout_cycles + 100000) $fatal(1, "%s never finished", what);
+      end while (status[0]);
+      env.model.command_end($realtime);
+      result = epm_extres_e'(status[7:4]);
+      if (result != expected) begin
+        epm_log::error($sformatf("%s: result %s, expected %s", what, result.name(),
+                                 expected.name()));
+      end
+      epm_log::info($sformatf("%s ended after %0d cycles", what, waited));
+    endtask
+
+    task command(input epm_extcmd_e op, input int host, input int extent, input bit clear,
+                 input int timeout_cycles = 20000);
+      epm_extres_e expected;
+      int          waited;
+      command_start(op, host, extent, clear, expected);
+      command_wait($sformatf("%s of extent %0d for host %0d", op.name(), extent, host), expected,
+                   timeout_cycles, waited);
+      env.fw.check_extent(extent);
+    endtask
+
+    task expect_clearing(input int busy, input string when);
+      logic [31:0] status;
+      env.apb.read(REG_STATUS, status);
+      if ($countones(status[STATUS_CLEARING+:CLEAR_SLOTS]) != busy) begin
+        epm_log::error($sformatf("STATUS.CLEARING 0x%0h %s, expected %0d busy slots",
+                                 status[STATUS_CLEARING+:CLEAR_SLOTS], when, busy));
+      end
+    endtask
+
+    function epm_apb_addr_t bin_addr(input int lane, input int host, input int bin);
+      return REG_HIST_BASE + epm_apb_addr_t'(HIST_LANE_STRIDE * lane + HIST_HOST_STRIDE * host +
+                                             4 * bin);
     endfunction
 
     // Wait until a queued request has been sent and answered

@@ -127,10 +127,6 @@ package epm_tests_corner_pkg;
       return haddr_make(UNIT_OWN, region, line);
     endfunction
 
-    function epm_dline_t own_dline(input int host, input epm_haddr_t addr);
-      return dline_make(epm_extent_id_t'(own_extent(host)), addr);
-    endfunction
-
     function epm_dram_addr_t own_dram(input int host, input epm_haddr_t addr);
       return dline_dram(own_dline(host, addr));
     endfunction
@@ -205,14 +201,8 @@ package epm_tests_corner_pkg;
 
     // Extent command written without waiting for its end
     task extent_start(input epm_extcmd_e op, input int host, input int extent);
-      epm_extcmd_t command;
-      command.op     = op;
-      command.clear  = 1'b0;
-      command.host   = epm_host_t'(host);
-      command.extent = epm_extent_id_t'(extent);
-      void'(env.model.command_start(command, $realtime));
-      env.apb.write(REG_EXT_CMD, {8'h0, 1'b0, 3'(op), 4'h0, epm_host_t'(host), 7'h0,
-                                  epm_extent_id_t'(extent)});
+      epm_extres_e expected;
+      command_start(op, host, extent, 1'b0, expected);
     endtask
 
     task extent_wait(output logic [31:0] status);
@@ -225,12 +215,6 @@ package epm_tests_corner_pkg;
       end while (status[0]);
       env.model.command_end($realtime);
     endtask
-
-    function int popcount(input logic [31:0] value);
-      int count = 0;
-      for (int bit_index = 0; bit_index < 32; bit_index++) count += value[bit_index];
-      return count;
-    endfunction
 
     task check_violations(input string what);
       for (int sc = 0; sc < SUBCHANNELS; sc++) begin
@@ -292,15 +276,6 @@ package epm_tests_corner_pkg;
     function new(input epm_env env);
       super.new(env);
     endfunction
-
-    local task expect_clearing(input int expected, input string what);
-      logic [31:0] status;
-      env.apb.read(REG_STATUS, status);
-      if (popcount({28'h0, status[15:12]}) != expected) begin
-        epm_log::error($sformatf("%s: STATUS.CLEARING 0x%0h, expected %0d slots busy", what,
-                                 status[15:12], expected));
-      end
-    endtask
 
     virtual task run();
       epm_extres_e result;
@@ -824,13 +799,6 @@ package epm_tests_corner_pkg;
       this.variant = variant;
     endfunction
 
-    // Host that reaches a host's own extent through its foreign range
-    function int foreign_of(input int host);
-      foreach (env.mem_hosts[index]) if (env.next_mem_host(env.mem_hosts[index]) == host) begin
-        return env.mem_hosts[index];
-      end
-      return -1;
-    endfunction
 
     // E1: queued requests of a host without tokens across a Reassign
     local task queued_reassign();
@@ -1700,13 +1668,6 @@ package epm_tests_corner_pkg;
       this.reassign = reassign;
     endfunction
 
-    // Host whose foreign range leads to a host's own extent
-    function int foreign_of(input int host);
-      foreach (env.mem_hosts[index]) if (env.next_mem_host(env.mem_hosts[index]) == host) begin
-        return env.mem_hosts[index];
-      end
-      return -1;
-    endfunction
 
     // E2: a write-back pending across a Reassign never reaches the new owner
     task write_back_reassign(input epm_dline_t line);

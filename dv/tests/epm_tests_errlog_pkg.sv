@@ -43,10 +43,6 @@ package epm_tests_errlog_pkg;
       env.fw.read_counter(addr, count);
     endtask
 
-    function epm_dline_t own_dline(input int host, input int region, input int line);
-      return dline_make(epm_extent_id_t'(own_extent(host)), own_line(region, line));
-    endfunction
-
     function void plant(input epm_dline_t dline, input int beat, input epm_beat_t mask);
       env.backdoor.flip(int'(dline_sc(dline)), dline_dram(dline), beat, mask);
     endfunction
@@ -108,7 +104,7 @@ package epm_tests_errlog_pkg;
       // raised above the background clears, which would otherwise hold them.
       for (int k = 0; k < TRIALS; k++) begin
         writes[k] = send(host, OPC_WRITE, CLASS_BW, own_line(0, k));
-        dlines[k] = own_dline(host, 0, k);
+        dlines[k] = own_dline(host, own_line(0, k));
       end
       env.wait_quiet();
       for (int k = 0; k < TRIALS; k++) begin
@@ -300,7 +296,7 @@ package epm_tests_errlog_pkg;
                      ref epm_burst_t clean[$]);
       for (int line = first; line < first + PLANTED; line++) begin
         epm_dline_t dline;
-        dline = own_dline(host, region, line);
+        dline = own_dline(host, own_line(region, line));
         dlines.push_back(dline);
         clean.push_back(stored(dline));
         plant(dline, line % BURST_BEATS, SINGLE_CHECK_BIT);

@@ -15,7 +15,6 @@ package epm_tests_feature_pkg;
   import epm_test_base_pkg::*;
 
   localparam int EXT_INFO_STATE_W = 2;
-  localparam int STATUS_CLEARING  = 12;
 
   // ==========================================================================
   // Shared steps
@@ -25,57 +24,6 @@ package epm_tests_feature_pkg;
     function new(input epm_env env);
       super.new(env);
     endfunction
-
-    // Extent command written without waiting for its end
-    task command_start(input epm_extcmd_e op, input int host, input int extent, input bit clear,
-                       output epm_extres_e expected);
-      epm_extcmd_t command;
-      command.op     = op;
-      command.clear  = clear;
-      command.host   = epm_host_t'(host);
-      command.extent = epm_extent_id_t'(extent);
-      expected       = env.model.command_start(command, $realtime);
-      env.apb.write(REG_EXT_CMD, {3'h0, clear, 1'b0, 3'(op), 4'h0, epm_host_t'(host), 7'h0,
-                                  epm_extent_id_t'(extent)});
-    endtask
-
-    // Polls EXT_STATUS until the command ends; a command still busy after
-    // the timeout is an error, and the wait goes on.
-    task command_wait(input string what, input epm_extres_e expected, input int timeout_cycles,
-                      output int waited);
-      logic [31:0] status;
-      epm_extres_e result;
-      bit          late;
-      realtime     start;
-      start = $realtime;
-      late  = 1'b0;
-      do begin
-        env.apb.read(REG_EXT_STATUS, status);
-        waited = int'(($realtime - start) / CORE_PERIOD_PS);
-        if (waited > timeout_cycles && !late) begin
-          epm_log::error($sformatf("%s still busy after %0d cycles", what, waited));
-          late = 1'b1;
-        end
-        if (waited > 20 * timeout_cycles + 100000) $fatal(1, "%s never finished", what);
-      end while (status[0]);
-      env.model.command_end($realtime);
-      result = epm_extres_e'(status[7:4]);
-      if (result != expected) begin
-        epm_log::error($sformatf("%s: result %s, expected %s", what, result.name(),
-                                 expected.name()));
-      end
-      epm_log::info($sformatf("%s ended after %0d cycles", what, waited));
-    endtask
-
-    task command(input epm_extcmd_e op, input int host, input int extent, input bit clear,
-                 input int timeout_cycles = 20000);
-      epm_extres_e expected;
-      int          waited;
-      command_start(op, host, extent, clear, expected);
-      command_wait($sformatf("%s of extent %0d for host %0d", op.name(), extent, host), expected,
-                   timeout_cycles, waited);
-      env.fw.check_extent(extent);
-    endtask
 
     // Response credits granted by the host on top of its usual slots
     function void grant(input int host, input int count);
@@ -504,15 +452,6 @@ package epm_tests_feature_pkg;
       super.new(env);
     endfunction
 
-    task expect_clearing(input int busy, input string when);
-      logic [31:0] status;
-      env.apb.read(REG_STATUS, status);
-      if ($countones(status[STATUS_CLEARING+:CLEAR_SLOTS]) != busy) begin
-        epm_log::error($sformatf("STATUS.CLEARING 0x%0h %s, expected %0d busy slots",
-                                 status[STATUS_CLEARING+:CLEAR_SLOTS], when, busy));
-      end
-    endtask
-
     virtual task run();
       epm_host_req req;
       epm_dline_t  dline;
@@ -940,11 +879,6 @@ package epm_tests_feature_pkg;
       if (cycles < 0.0) return 0;
       bin = int'($floor(cycles)) >> SHIFT;
       return bin > BINS - 1 ? BINS - 1 : bin;
-    endfunction
-
-    function epm_apb_addr_t bin_addr(input int lane, input int host, input int bin);
-      return REG_HIST_BASE + epm_apb_addr_t'(HIST_LANE_STRIDE * lane + HIST_HOST_STRIDE * host +
-                                             4 * bin);
     endfunction
 
     task read_bins(input int lane, input int host, output int counts[BINS]);

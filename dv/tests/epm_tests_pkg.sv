@@ -44,11 +44,6 @@ package epm_tests_pkg;
                                            what, addr));
     endtask
 
-    local function epm_apb_addr_t bin_addr(input int lane, input int host, input int bin);
-      return REG_HIST_BASE + epm_apb_addr_t'(HIST_LANE_STRIDE * lane + HIST_HOST_STRIDE * host +
-                                             4 * bin);
-    endfunction
-
     local task expect_interrupt_bit(input int cause, input bit expected);
       logic [31:0] status;
       env.apb.read(REG_INT_STATUS, status);
