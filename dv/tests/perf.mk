@@ -14,13 +14,13 @@ switched_latency_ARGS  := +test=latency +verilator+seed+7708 $(TOP_RUN)
 # ---- Bandwidth ----
 TOP_TESTS += direct_bandwidth
 direct_bandwidth_BUILD := direct
-direct_bandwidth_ARGS  := +test=bandwidth +verilator+seed+8808 $(TOP_RUN)
+direct_bandwidth_ARGS  := +test=bandwidth +bw_window=6000 +verilator+seed+8808 $(TOP_RUN)
 # Known failure: reads reach 77.7% of peak, under the specification's 80%
 direct_bandwidth_XFAIL := 1
 
 TOP_TESTS += direct_bandwidth_mixed
 direct_bandwidth_mixed_BUILD := direct
-direct_bandwidth_mixed_ARGS  := +test=bandwidth_mixed +verilator+seed+8809 $(TOP_RUN)
+direct_bandwidth_mixed_ARGS  := +test=bandwidth_mixed +bw_window=6000 +verilator+seed+8809 $(TOP_RUN)
 
 # ---- Latency class under load ----
 TOP_TESTS += direct_lat_load_same_bank
@@ -60,11 +60,11 @@ direct_clear_idle_XFAIL := 1
 
 TOP_TESTS += direct_clear_starved
 direct_clear_starved_BUILD := direct
-direct_clear_starved_ARGS  := +test=clear_rate +clear_rate=0 +verilator+seed+5301 $(TOP_RUN)
+direct_clear_starved_ARGS  := +test=clear_rate +clear_rate=0 +clear_window=4096 +verilator+seed+5301 $(TOP_RUN)
 
 TOP_TESTS += direct_clear_rate
 direct_clear_rate_BUILD := direct
-direct_clear_rate_ARGS  := +test=clear_rate +clear_rate=128 +verilator+seed+5302 $(TOP_RUN)
+direct_clear_rate_ARGS  := +test=clear_rate +clear_rate=128 +clear_window=4096 +verilator+seed+5302 $(TOP_RUN)
 
 # ---- Second review, case R2-6 ----
 TOP_TESTS += direct_held_write_bw
