@@ -153,9 +153,9 @@ candidate and compares it with the picks of the last cycle only. Banks that took
 ACT, a PRE or an auto-precharge in the last two cycles are held out of the first
 stage.
 
-Each entry reads four bits of its bank from the ready vector (column ready, ACT
-ready, PRE ready, and PRE allowed with no queued hit), and the slots are read for the
-picked entries only. An entry does not compare its row with the open row. It keeps
+Each entry reads its bank's bits from the ready vector (column ready, ACT ready,
+PRE ready, the PRE permissions and the two claims below), and the slots are read for
+the picked entries only. An entry does not compare its row with the open row. It keeps
 an open-row hit bit, set from the allocate lookup and again when the ready vector
 first shows an ACT to its bank.
 
@@ -165,10 +165,65 @@ watermarks, go when no read is ready, and are forced past their own age cap or
 while a release drains. Rows close on an adaptive timer or by auto-precharge when
 no queued entry hits the row.
 
+A miss that must not wait behind row hits claims its bank. Claims are folded from
+the queue entries into two bank vectors a cycle after the entries change, and are
+read by the readiness stage with the other bank bits. The table below gives the
+two claim ranks and the column hits that stop on a claimed bank. A hit of the
+claim's own rank still goes, so two claims on one bank never hold each other off.
+
+.. table:: Bank claims
+
+   ==========  ===============================================  =======================================
+   Claim       Raised by a miss that is                         Column hits held back
+   ==========  ===============================================  =======================================
+   Latency     a latency-class read                             every hit but a latency-class read
+   Aged        a read past ``RD_AGE_CAP``, a write past         bandwidth-class reads not past their
+               ``WR_AGE_CAP``, or any write not blocked by a    age cap, and writes not past theirs
+               hazard while writes drain                        while no drain runs
+   ==========  ===============================================  =======================================
+
+A miss may precharge a row kept by queued hits only when it outranks all of them,
+so an aged or draining miss never closes a row that a latency-class read has just
+opened.
+
+A first-stage row pick is masked out of the next pick, so that it cannot be
+offered twice. A latency-class pick is exempt and is offered again at once when it
+missed its slot, as at the end of tRFCsb, where the ACTs of a whole bank index
+compete. A second ACT or PRE of a pick that did issue fails against the history.
+
+Writes stop on a rank from the ACT of a latency-class read until its RD issues,
+while a latency-class read hits an open row of the rank, and from one
+write-to-read turnaround before tRFCsb plus tRCD end for a latency-class read
+waiting behind a REFsb. A write ahead of the read would otherwise hold it back by
+the turnaround (CWL + 8 + tWTR_L, 17.5 cycles at the reset timings). The hold
+starts at the ACT because the entry's hit bit shows five cycles after it. A write
+past its age cap is not held, so a steady latency-class stream cannot starve the
+writes of a rank.
+
 The refresh engine earns credit per rank and issues same-bank refreshes one bank
-index at a time, choosing an index where no latency-class read waits. The firmware
-queue of each subchannel runs mode-register writes, MPC commands, precharges,
-refreshes and waits in order while host traffic on that subchannel is paused.
+index at a time, choosing an index where no latency-class read waits. While a
+refresh is requested, its banks take no bandwidth-class ACT and no write. A
+same-bank refresh also holds back bandwidth-class reads to its eight banks, so a
+row-hit stream cannot keep an index open until the refresh turns urgent. A
+latency-class read that arrives just after a REFsb to its index waits out tRFCsb.
+Another REFsb of the rank in that time would add tREFSBRD before its ACT, so until
+tRFCsb plus tRCD have passed since a REFsb, a refresh that is not urgent neither
+starts nor stays requested while a latency-class read waits on that REFsb's index.
+This postpones the refresh within its programmed count. Once urgent, a refresh
+holds back every ACT and column command to its banks. The firmware queue of each
+subchannel runs mode-register writes, MPC commands, precharges, refreshes and waits
+in order while host traffic on that subchannel is paused.
+
+The ACT window of tFAW is not taken from the pick history. The final stage keeps,
+per rank, the remaining tFAW clocks of the last four ACTs it issued, loaded in the
+cycle after each ACT with tFAW plus its slot and reduced by four clocks a cycle.
+An ACT candidate may take only a slot at or past the remaining clocks of the
+fourth ACT back, which is exact however far back that ACT lies. The bank and timing
+tracker keeps the same window from the commands it has registered and applies it
+to ``act_ok``, so its term lags the picks like the rest of the ready vector. It
+only removes first-stage candidates early, and a candidate that passes it but not
+the final stage's window waits. The four-cycle pick history therefore carries
+tRRD_S and tRRD_L for ACTs, and never tFAW.
 
 6 Data Path
 ===========

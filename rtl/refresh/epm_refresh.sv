@@ -125,6 +125,33 @@ module epm_refresh
     end
   end
 
+  // ---- Refresh in progress ----
+  // A latency-class read that arrives behind a REFsb waits out tRFCsb, and
+  // another REFsb of the rank would then hold its ACT back by tREFSBRD as
+  // well. A refresh that can still wait does not start while such a read
+  // waits, up to the read's ACT and tRCD.
+  localparam int BUSY_W = TIM_LONG_W + 1;
+
+  logic [BUSY_W-1:0] busy_r      [RANKS];
+  logic [BANK_W-1:0] busy_index_r[RANKS];
+  logic [ RANKS-1:0] behind;
+
+  for (genvar r = 0; r < RANKS; r++) begin : g_busy
+    assign behind[r] = (busy_r[r] != '0) && i_lat_wait[{1'(r), busy_index_r[r]}];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        busy_r[r]       <= '0;
+        busy_index_r[r] <= '0;
+      end else if (finish[r] && req_r.same_bank) begin
+        busy_r[r]       <= BUSY_W'(i_timing.t_rfcsb) + BUSY_W'(i_timing.t_rcd);
+        busy_index_r[r] <= req_r.bank;
+      end else begin
+        busy_r[r] <= (busy_r[r] > BUSY_W'(SLOTS)) ? busy_r[r] - BUSY_W'(SLOTS) : '0;
+      end
+    end
+  end
+
   // ---- Target choice ----
   // A same-bank refresh takes the first index of the round with no
   // latency-class read waiting. Only an urgent one takes a waited-on index.
@@ -153,7 +180,7 @@ module epm_refresh
         .o_valid(found)
     );
 
-    assign ready[r] = (owed_r[r] != '0) && (i_cfg.same_bank ? found :
+    assign ready[r] = (owed_r[r] != '0) && (i_cfg.same_bank ? (found && (urgent[r] || !behind[r])) :
         (urgent[r] || (i_lat_wait[r*BANKS_PER_BG+:BANKS_PER_BG] == '0)));
   end
 
@@ -179,8 +206,8 @@ module epm_refresh
 
   assign target_waited = req_r.same_bank ? i_lat_wait[{req_r.rank, req_r.bank}] :
       (i_lat_wait[req_r.rank*BANKS_PER_BG+:BANKS_PER_BG] != '0);
-  assign keep = req_r.valid && (urgent[req_r.rank] ||
-                                (!target_waited && !(ready[!req_r.rank] && urgent[!req_r.rank])));
+  assign keep = req_r.valid && (urgent[req_r.rank] || (!target_waited && !behind[req_r.rank] &&
+                                                     !(ready[!req_r.rank] && urgent[!req_r.rank])));
 
   always_comb begin
     req_nxt = '0;
@@ -209,8 +236,8 @@ module epm_refresh
   assign o_ref_req = req_r;
 
   // ---- Unused ----
-  // The refresh windows count DRAM clocks directly. The timing set is on the
-  // port for the integration and needs nothing here.
+  // The refresh windows count DRAM clocks directly, and only two timings of
+  // the set are read here.
   /* verilator lint_off UNUSEDSIGNAL */
   epm_timing_t unused_timing;
   assign unused_timing = i_timing;

@@ -38,6 +38,9 @@ module epm_sched
   localparam int COUNT_W = ENTRY_W + 1;
   localparam int AGE_W = 12;
 
+  // Cycles from an ACT until its hit shows in the pending-hit vectors
+  localparam int LAT_ACT_CYCLES = 5;
+
   // ---- Time ----
   logic [AGE_W-1:0] now_r;
 
@@ -69,18 +72,31 @@ module epm_sched
   logic          [       N-1:0]                rd_valid;
   logic          [       N-1:0]                rd_hit;
   logic          [       N-1:0]                rd_lat;
+  logic          [       N-1:0]                rd_aged;
   logic          [       N-1:0][BANK_ID_W-1:0] rd_bank_id;
   logic          [       N-1:0]                wr_valid;
   logic          [       N-1:0]                wr_hit;
   /* verilator lint_off UNUSEDSIGNAL */
   logic          [       N-1:0]                wr_lat;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic          [       N-1:0]                wr_aged;
   logic          [       N-1:0][BANK_ID_W-1:0] wr_bank_id;
   epm_cand_t                                   rd_col_cand;
   epm_cand_t                                   rd_row_cand;
   epm_cand_t                                   wr_col_cand;
   epm_cand_t                                   wr_row_cand;
   logic          [   BANKS-1:0]                bank_hit_r;
+  logic          [   BANKS-1:0]                aged_hit_r;
+  logic          [   BANKS-1:0]                lat_hit_r;
+  logic          [   RANKS-1:0]                lat_rank_r;
+  logic                                        lat_act;
+  logic                                        lat_act_rank;
+  logic          [LAT_ACT_CYCLES-1:0][RANKS-1:0] lat_act_r;
+  logic          [   RANKS-1:0]                write_hold;
+  logic          [   RANKS-1:0]                refresh_hold;
+  logic          [   BANKS-1:0]                lat_claim_r;
+  logic          [   BANKS-1:0]                aged_claim_r;
+  logic                                        drain;
   logic                                        col_last;
   logic                                        act_seen;
   logic          [BANK_ID_W-1:0]               act_bank;
@@ -110,6 +126,10 @@ module epm_sched
     assign view[b].act_ok   = i_bank[b].act_ok && !bank_hold[b];
     assign view[b].pre_ok   = i_bank[b].open && i_bank[b].pre_ok && !bank_hold[b];
     assign view[b].pre_free = !bank_hit_r[b];
+    assign view[b].pre_aged = !aged_hit_r[b];
+    assign view[b].pre_lat = !lat_hit_r[b];
+    assign view[b].lat_claim = lat_claim_r[b];
+    assign view[b].aged_claim = aged_claim_r[b];
   end
 
   always_ff @(posedge i_clk) begin
@@ -126,7 +146,8 @@ module epm_sched
   assign alloc_hit  = i_bank[alloc_bank].open && (i_bank[alloc_bank].row == i_alloc.dram.row);
 
   epm_sched_queue #(
-      .IS_WRITE(1'b0)
+      .IS_WRITE(1'b0),
+      .OWN_ROW (2)
   ) u_rd_queue (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -148,16 +169,20 @@ module epm_sched
       .i_ref_req      (i_ref_req),
       .i_pause        (i_fw_pause),
       .i_col_may_issue(!col_last),
+      .i_drain        (1'b0),
+      .i_lat_rank     ('0),
       .o_valid        (rd_valid),
       .o_hit          (rd_hit),
       .o_lat          (rd_lat),
+      .o_aged         (rd_aged),
       .o_bank_id      (rd_bank_id),
       .o_col_cand     (rd_col_cand),
       .o_row_cand     (rd_row_cand)
   );
 
   epm_sched_queue #(
-      .IS_WRITE(1'b1)
+      .IS_WRITE(1'b1),
+      .OWN_ROW (1)
   ) u_wr_queue (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -179,9 +204,12 @@ module epm_sched
       .i_ref_req      (i_ref_req),
       .i_pause        (i_fw_pause),
       .i_col_may_issue(!col_last),
+      .i_drain        (drain),
+      .i_lat_rank     (write_hold),
       .o_valid        (wr_valid),
       .o_hit          (wr_hit),
       .o_lat          (wr_lat),
+      .o_aged         (wr_aged),
       .o_bank_id      (wr_bank_id),
       .o_col_cand     (wr_col_cand),
       .o_row_cand     (wr_row_cand)
@@ -189,18 +217,113 @@ module epm_sched
 
   // ---- Pending row hits ----
   // A bank with a queued hit keeps its row against conflicts and the page
-  // timer. The vector trails the entries by a cycle.
+  // timer, and against misses of a lower rank. The vectors trail the
+  // entries by a cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bank_hit_r <= '0;
+      aged_hit_r <= '0;
+      lat_hit_r  <= '0;
+      lat_rank_r <= '0;
     end else begin
       logic [BANKS-1:0] any;
-      any = '0;
+      logic [BANKS-1:0] aged_any;
+      logic [BANKS-1:0] lat_any;
+      logic [RANKS-1:0] rank_any;
+      any      = '0;
+      aged_any = '0;
+      lat_any  = '0;
+      rank_any = '0;
       for (int e = 0; e < N; e++) begin
         any = any | ((rd_valid[e] && rd_hit[e]) ? (BANKS'(1) << rd_bank_id[e]) : '0);
         any = any | ((wr_valid[e] && wr_hit[e]) ? (BANKS'(1) << wr_bank_id[e]) : '0);
+        if (rd_valid[e] && rd_hit[e] && (rd_lat[e] || rd_aged[e])) aged_any[rd_bank_id[e]] = 1'b1;
+        if (wr_valid[e] && wr_hit[e] && (wr_aged[e] || drain)) aged_any[wr_bank_id[e]] = 1'b1;
+        if (rd_valid[e] && rd_hit[e] && rd_lat[e]) begin
+          lat_any[rd_bank_id[e]] = 1'b1;
+          rank_any[rd_bank_id[e][BANK_ID_W-1]] = 1'b1;
+        end
       end
       bank_hit_r <= any;
+      aged_hit_r <= aged_any;
+      lat_hit_r  <= lat_any;
+      lat_rank_r <= rank_any;
+    end
+  end
+
+  // ---- Write hold ----
+  // Writes stop on a rank from the ACT of a latency-class read until its
+  // hit shows, and then while the hit waits.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lat_act_r <= '0;
+    end else begin
+      lat_act_r <= {lat_act_r[LAT_ACT_CYCLES-2:0], lat_act ? (RANKS'(1) << lat_act_rank) : '0};
+    end
+  end
+
+  // A latency-class read that waits out a REFsb of its index takes its ACT
+  // when tRFCsb ends. Writes stop one write-to-read turnaround ahead of that.
+  logic [REM_W-1:0] turn_r;
+  logic [REM_W-1:0] ref_busy_load_r;
+  logic [REM_W-1:0] ref_busy_r [RANKS];
+  logic [ BANK_W-1:0] ref_index_r[RANKS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      turn_r          <= '0;
+      ref_busy_load_r <= '0;
+    end else begin
+      turn_r <= REM_W'(i_timing.cwl) + REM_W'(BURST_CLOCKS) + REM_W'(i_timing.t_wtr_l);
+      ref_busy_load_r <= REM_W'(i_timing.t_rfcsb) + REM_W'(i_timing.t_rcd);
+    end
+  end
+
+  for (genvar r = 0; r < RANKS; r++) begin : g_refresh_hold
+    assign refresh_hold[r] = (ref_busy_r[r] != '0) && (ref_busy_r[r] <= turn_r) &&
+        o_lat_wait[{1'(r), ref_index_r[r]}];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ref_busy_r[r]  <= '0;
+        ref_index_r[r] <= '0;
+      end else if (o_row_cmd.valid && (o_row_cmd.cmd.cmd == CMD_REFSB) &&
+                   (o_row_cmd.cmd.rank == 1'(r))) begin
+        ref_busy_r[r]  <= ref_busy_load_r;
+        ref_index_r[r] <= o_row_cmd.cmd.bank;
+      end else begin
+        ref_busy_r[r] <= epm_rem_decay(ref_busy_r[r]);
+      end
+    end
+  end
+
+  always_comb begin
+    write_hold = lat_rank_r | refresh_hold;
+    for (int i = 0; i < LAT_ACT_CYCLES; i++) write_hold = write_hold | lat_act_r[i];
+  end
+
+  // ---- Bank claims ----
+  // A miss that must not wait behind a row-hit stream claims its bank, and
+  // hits of a lower rank stop there, so that the row can close. Hits of the
+  // same rank still go, so two claims on one bank cannot hold each other off.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lat_claim_r  <= '0;
+      aged_claim_r <= '0;
+    end else begin
+      logic [BANKS-1:0] lat_any;
+      logic [BANKS-1:0] aged_any;
+      lat_any  = '0;
+      aged_any = '0;
+      for (int e = 0; e < N; e++) begin
+        if (rd_valid[e] && !rd_hit[e] && rd_lat[e]) lat_any[rd_bank_id[e]] = 1'b1;
+        if (rd_valid[e] && !rd_hit[e] && rd_aged[e]) aged_any[rd_bank_id[e]] = 1'b1;
+        if (wr_valid[e] && !wr_hit[e] && !i_wr_blocked[e] && (wr_aged[e] || drain)) begin
+          aged_any[wr_bank_id[e]] = 1'b1;
+        end
+      end
+      lat_claim_r  <= lat_any;
+      aged_claim_r <= aged_any;
     end
   end
 
@@ -249,6 +372,8 @@ module epm_sched
       else if (COUNT_W'(wr_count_r) <= COUNT_W'(i_cfg.wr_low)) drain_r <= 1'b0;
     end
   end
+
+  assign drain = drain_r || i_drain_writes;
 
   // ---- Latency-class reads waiting ----
   always_ff @(posedge i_clk) begin
@@ -327,6 +452,7 @@ module epm_sched
   end
 
   // Row candidates now in the final stage may take their banks this cycle.
+  // Each queue's own candidate sits at OWN_ROW of its instance.
   assign near_row = {
     last_row,
     last_close,
@@ -361,7 +487,7 @@ module epm_sched
       .i_wr_row       (wr_row_cand),
       .i_page_row     (page_cand),
       .i_special      (special_cand),
-      .i_write_first  (drain_r || i_drain_writes),
+      .i_write_first  (drain),
       .i_rd_col_shared(rd_col_shared),
       .i_wr_col_shared(wr_col_shared),
       .i_ref_req      (i_ref_req),
@@ -375,6 +501,8 @@ module epm_sched
       .o_hold         (bank_hold),
       .o_last_row     (last_row),
       .o_last_close   (last_close),
+      .o_lat_act      (lat_act),
+      .o_lat_act_rank (lat_act_rank),
       .o_act_seen     (act_seen),
       .o_act_bank     (act_bank),
       .o_act_row      (act_row)

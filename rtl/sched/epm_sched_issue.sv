@@ -40,6 +40,10 @@ module epm_sched_issue
     output epm_bank_ref_t             o_last_row,
     output epm_bank_ref_t             o_last_close,
 
+    // ACT of a latency-class read this cycle, and its rank
+    output logic o_lat_act,
+    output logic o_lat_act_rank,
+
     // Row that the ready vector shows open for the first time this cycle
     output logic                 o_act_seen,
     output logic [BANK_ID_W-1:0] o_act_bank,
@@ -427,6 +431,9 @@ module epm_sched_issue
       default: ;
     endcase
   end
+
+  assign o_lat_act = row_go && (row_pick == 3'(LAT_ROW)) && (row_cmd[LAT_ROW].cmd == CMD_ACT);
+  assign o_lat_act_rank = row_cmd[LAT_ROW].rank;
 
   assign o_ref_done = row_go && (row_pick == 3'(SPECIAL)) && !i_special.from_fw &&
       i_special.finishes;

@@ -68,13 +68,20 @@ package epm_sched_pkg;
   } epm_cand_t;
 
   // Readiness bits of one bank as the queue entries see them. Every bit
-  // already excludes held banks.
+  // already excludes held banks. A claim marks a bank whose open row must
+  // close for a waiting miss, a latency-class read or an aged or draining
+  // entry. The free bits say that no queued hit of at least that rank
+  // keeps the row.
   typedef struct packed {
     logic rd_ok;
     logic wr_ok;
     logic act_ok;
     logic pre_ok;
     logic pre_free;
+    logic pre_aged;
+    logic pre_lat;
+    logic lat_claim;
+    logic aged_claim;
   } epm_bank_view_t;
 
   typedef epm_bank_view_t [BANKS-1:0] epm_view_vec_t;

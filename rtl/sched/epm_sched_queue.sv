@@ -6,7 +6,8 @@ module epm_sched_queue
   import epm_pkg::*;
   import epm_sched_pkg::*;
 #(
-    parameter bit IS_WRITE = 1'b0
+    parameter bit IS_WRITE = 1'b0,
+    parameter int OWN_ROW  = 2
 ) (
     input logic        i_clk,
     input logic        i_rst_n,
@@ -35,11 +36,14 @@ module epm_sched_queue
     input epm_ref_req_t                 i_ref_req,
     input logic                         i_pause,
     input logic                         i_col_may_issue,
+    input logic                         i_drain,
+    input logic          [    RANKS-1:0] i_lat_rank,
 
     // Entry view for the scheduler
     output logic [PART_ENTRIES-1:0]                o_valid,
     output logic [PART_ENTRIES-1:0]                o_hit,
     output logic [PART_ENTRIES-1:0]                o_lat,
+    output logic [PART_ENTRIES-1:0]                o_aged,
     output logic [PART_ENTRIES-1:0][BANK_ID_W-1:0] o_bank_id,
 
     // First-stage picks, registered
@@ -124,6 +128,8 @@ module epm_sched_queue
   logic [N-1:0] act_rdy_r;
   logic [N-1:0] pre_rdy_r;
   logic [N-1:0] pre_free_r;
+  logic [N-1:0] pre_aged_r;
+  logic [N-1:0] pre_lat_r;
   logic [N-1:0] aged_r;
   logic [11:0]  stamp_r   [N];
 
@@ -133,17 +139,27 @@ module epm_sched_queue
       act_rdy_r  <= '0;
       pre_rdy_r  <= '0;
       pre_free_r <= '0;
+      pre_aged_r <= '0;
+      pre_lat_r  <= '0;
       aged_r     <= '0;
     end else begin
       for (int e = 0; e < N; e++) begin
         epm_bank_view_t view;
         logic           hit;
-        view = alloc_onehot[e] ? i_alloc_view : i_view[entry_r[e].bank_id];
-        hit  = alloc_onehot[e] ? i_alloc_hit : track_now[e];
-        col_rdy_r[e]  <= valid_nxt[e] && hit && (IS_WRITE ? view.wr_ok : view.rd_ok);
+        logic           lat;
+        logic           aged;
+        logic           claimed;
+        view    = alloc_onehot[e] ? i_alloc_view : i_view[entry_r[e].bank_id];
+        hit     = alloc_onehot[e] ? i_alloc_hit : track_now[e];
+        lat     = alloc_onehot[e] ? alloc_entry.lat : entry_r[e].lat;
+        aged    = (alloc_onehot[e] ? (i_age_cap == '0) : aged_r[e]) || (IS_WRITE && i_drain);
+        claimed = (view.lat_claim && !lat) || (view.aged_claim && !lat && !aged);
+        col_rdy_r[e]  <= valid_nxt[e] && hit && (IS_WRITE ? view.wr_ok : view.rd_ok) && !claimed;
         act_rdy_r[e]  <= valid_nxt[e] && view.act_ok;
         pre_rdy_r[e]  <= valid_nxt[e] && view.pre_ok && !hit;
         pre_free_r[e] <= view.pre_free;
+        pre_aged_r[e] <= view.pre_aged;
+        pre_lat_r[e]  <= view.pre_lat;
         aged_r[e]     <= alloc_onehot[e] ? (i_age_cap == '0) :
             (valid_nxt[e] && (aged_r[e] || ((i_now - stamp_r[e]) >= i_age_cap)));
       end
@@ -164,10 +180,17 @@ module epm_sched_queue
 
   assign o_valid = valid_r;
   assign o_hit   = track_r;
+  assign o_aged  = aged_r;
 
   // ---- Pick masks ----
   // A scheduled refresh holds back bandwidth-class ACTs and every write to
-  // its banks, and once urgent every ACT and column command.
+  // its banks, and once urgent every ACT and column command. A same-bank
+  // refresh also holds back bandwidth-class reads, because a row-hit stream
+  // would otherwise keep its bank open until the refresh turns urgent.
+  // Writes stop on a rank where a latency-class read hits an open row, so
+  // that the read does not wait out write-to-read turnarounds. An aged write
+  // still goes, so that a steady latency-class stream cannot starve writes.
+  // A miss precharges a row kept by hits only when it outranks them.
   logic [N-1:0] target;
   logic [N-1:0] act_block;
   logic [N-1:0] col_block;
@@ -188,8 +211,11 @@ module epm_sched_queue
     assign target[e] = i_ref_req.valid && (rank == i_ref_req.rank) &&
         (!i_ref_req.same_bank || (index == i_ref_req.bank));
     assign act_block[e] = target[e] && (IS_WRITE || i_ref_req.urgent || !entry_r[e].lat);
-    assign col_block[e] = target[e] && (IS_WRITE || i_ref_req.urgent);
-    assign pre_allow[e] = pre_free_r[e] || entry_r[e].lat || aged_r[e];
+    assign col_block[e] = (target[e] &&
+        (IS_WRITE || i_ref_req.urgent || (i_ref_req.same_bank && !entry_r[e].lat))) ||
+        (IS_WRITE && i_lat_rank[rank] && !aged_r[e]);
+    assign pre_allow[e] = pre_free_r[e] || (entry_r[e].lat && pre_lat_r[e]) ||
+        ((aged_r[e] || (IS_WRITE && i_drain)) && pre_aged_r[e]);
 
     // Banks of the last cycle's commands and of the final-stage candidates
     for (genvar n = 0; n < NEAR_ROW; n++) begin : g_near_row
@@ -201,7 +227,12 @@ module epm_sched_queue
 
     assign col_mask[e] = (near_col != '0) ||
         (o_col_cand.valid && i_col_may_issue && (o_col_cand.index == ENTRY_W'(e)));
-    assign row_mask[e] = (near_row != '0) || (o_row_cand.valid && (o_row_cand.index == ENTRY_W'(e)));
+    // A latency-class entry stays eligible beside its own pick, so that a
+    // pick that misses its slot is offered again at once. A second ACT or PRE
+    // of an issued pick fails against the history in the final stage.
+    assign row_mask[e] = entry_r[e].lat ?
+        ((near_row & ~(NEAR_ROW'(1) << OWN_ROW)) != '0) :
+        ((near_row != '0) || (o_row_cand.valid && (o_row_cand.index == ENTRY_W'(e))));
   end
 
   assign base = valid_r & ~i_blocked & {N{!i_pause}};

@@ -22,6 +22,7 @@ module tb_epm_sched;
   localparam real MIX_TARGET = 70.0;
   localparam int MIX_CYCLES = 36000;
   localparam int STORM_CYCLES = 14000;
+  localparam int STEER_CYCLES = 5000;
 
   // ==========================================================================
   // Signals
@@ -200,6 +201,18 @@ module tb_epm_sched;
   bit          lat_on;
   longint      lat_samples[$];
 
+  // Recent commands, printed for a slow latency-class read with +trace_lat
+  typedef struct {
+    longint       at;
+    epm_phy_cmd_t cmd;
+    bit           urgent;
+    bit           drain;
+  } trace_t;
+
+  bit          trace_lat;
+  trace_t      trace[$];
+  longint      idle_wait;
+
   // PHY stand-in beat plans
   bit          wr_beat        [RING_BEATS];
   bit          rd_beat        [RING_BEATS];
@@ -216,6 +229,13 @@ module tb_epm_sched;
   longint      debt_peak;
   int          refresh_count;
   int          urgent_count;
+
+  // Same-bank refreshes while latency-class reads hold bank index 0
+  bit          steer_on;
+  int          steer_other;
+  int          steer_other_urgent;
+  int          steer_held;
+  int          steer_cycles;
 
   // Column rate measurement
   longint      rate_cols;
@@ -296,6 +316,42 @@ module tb_epm_sched;
   // Observation of the commands of this cycle
   // ==========================================================================
 
+  function automatic void trace_add();
+    trace_t item;
+    item.at     = cycle;
+    item.urgent = ref_req.urgent;
+    item.drain  = u_sched.drain_r;
+    if (row_cmd.valid) begin
+      item.cmd = row_cmd.cmd;
+      trace.push_back(item);
+    end
+    if (col_cmd.valid) begin
+      item.cmd = col_cmd.cmd;
+      trace.push_back(item);
+    end
+    while (trace.size() != 0 && trace[0].at + 600 < cycle) void'(trace.pop_front());
+  endfunction
+
+  // Commands to the slow read's bank, its rank's refreshes and its bank
+  // group's column commands, from its allocate on
+  function automatic void trace_slow(input entry_t entry);
+    $display("slow latency read: %0d cycles, %s, allocated at %0d, issued at %0d",
+             cycle - entry.alloc_cycle, addr_text(entry.dram), entry.alloc_cycle, cycle);
+    foreach (trace[index]) begin
+      epm_phy_cmd_t cmd;
+      cmd = trace[index].cmd;
+      if (trace[index].at < entry.alloc_cycle - 40 || cmd.rank != entry.dram.rank) continue;
+      if ((cmd.bg == entry.dram.bg && cmd.bank == entry.dram.bank) ||
+          (cmd.cmd inside {CMD_REFAB, CMD_PREAB, CMD_REFSB, CMD_PRESB}) ||
+          (!(cmd.cmd inside {CMD_RD, CMD_WR}) && trace[index].at + 40 >= cycle) ||
+          (cmd.cmd == CMD_WR && trace[index].at + 24 >= cycle)) begin
+        $display("  %0d %s bg%0d b%0d row 0x%05h%s%s", trace[index].at, cmd.cmd.name(), cmd.bg,
+                 cmd.bank, cmd.row, trace[index].urgent ? " urgent" : "",
+                 trace[index].drain ? " drain" : "");
+      end
+    end
+  endfunction
+
   function automatic void check_column();
     entry_t         entry;
     epm_dram_addr_t dram;
@@ -359,7 +415,10 @@ module tb_epm_sched;
         end
       end
     end
-    if (lat_on && entry.lat && !col_cmd.is_write) lat_samples.push_back(cycle - entry.alloc_cycle);
+    if (lat_on && entry.lat && !col_cmd.is_write) begin
+      lat_samples.push_back(cycle - entry.alloc_cycle);
+      if (trace_lat && cycle - entry.alloc_cycle > idle_wait + 60) trace_slow(entry);
+    end
     if (rate_on && col_cmd.is_write) rate_writes++;
 
     entry.queued  = 1'b0;
@@ -688,6 +747,7 @@ module tb_epm_sched;
     if (rst_n) begin
       if (u_model.violations() != 0) fail("the DDR5 model flagged a violation");
       if (!$isunknown(col_cmd.valid) && !$isunknown(row_cmd.valid)) begin
+        if (trace_lat) trace_add();
         check_column();
         check_refresh();
         check_firmware();
@@ -701,6 +761,14 @@ module tb_epm_sched;
         last_hot     = temp_hot;
         last_request = ref_req.valid && !ref_done;
         if (row_cmd.valid && row_cmd.cmd.cmd == CMD_ACT) count_act++;
+        if (steer_on) begin
+          steer_cycles++;
+          if (lat_wait[0] && lat_wait[BANKS_PER_BG]) steer_held++;
+          if (row_cmd.valid && row_cmd.cmd.cmd == CMD_REFSB && row_cmd.cmd.bank != '0) begin
+            steer_other++;
+            if (ref_req.urgent) steer_other_urgent++;
+          end
+        end
       end else begin
         fail("scheduler output unknown");
       end
@@ -843,6 +911,55 @@ module tb_epm_sched;
     rows_per_bank = 4;
     $display("refresh storm: %0d urgent refreshes", urgent_count - urgent_before);
     if (urgent_count == urgent_before) fail("latency-class storm never made a refresh urgent");
+  endtask
+
+  // Latency-class reads to bank index 0 of both ranks, topped up every
+  // cycle, keep that index waited on. The same-bank refreshes of the other
+  // three indices must then go ahead before they turn urgent, at least one
+  // round per rank, while index 0 is postponed.
+  function automatic int steer_waiting(input bit rank);
+    int count;
+    count = 0;
+    for (int e = 0; e < N; e++) begin
+      count += int'(rd_entry[e].queued && rd_entry[e].lat && rd_entry[e].dram.rank == rank &&
+                    rd_entry[e].dram.bank == '0);
+    end
+    foreach (forced[index]) count += int'(forced[index].rank == rank);
+    return count;
+  endfunction
+
+  task automatic refresh_steering();
+    epm_dram_addr_t dram;
+    drain_traffic();
+    set_refresh(1'b0, 1'b1);
+    repeat (20) @(posedge clk);
+    set_refresh(1'b1, 1'b1);
+    steer_other        = 0;
+    steer_other_urgent = 0;
+    steer_held         = 0;
+    steer_cycles       = 0;
+    steer_on           = 1'b1;
+    for (int step = 0; step < STEER_CYCLES; step++) begin
+      for (int r = 0; r < RANKS; r++) begin
+        if (steer_waiting(1'(r)) < 2) begin
+          dram      = random_addr();
+          dram.rank = 1'(r);
+          dram.bank = '0;
+          forced.push_back(dram);
+        end
+      end
+      @(posedge clk);
+    end
+    steer_on = 1'b0;
+    while (forced.size() != 0) @(posedge clk);
+    drain_traffic();
+    $display("refresh steering: %0d REFsb to indices 1 to 3 (%0d urgent), index 0 waited on in %0d of %0d cycles",
+             steer_other, steer_other_urgent, steer_held, steer_cycles);
+    if (steer_held < steer_cycles * 9 / 10) fail("latency-class reads did not hold bank index 0");
+    if (steer_other < RANKS * (BANKS_PER_BG - 1)) begin
+      fail("same-bank refreshes of the free indices did not go");
+    end
+    if (steer_other_urgent != 0) fail("a free index was refreshed only once urgent");
   endtask
 
   // With the reference set tFAW equals four tRRD_S and never binds, so this
@@ -1007,7 +1124,6 @@ module tb_epm_sched;
   endtask
 
   // Idle wait of a latency-class read to a closed bank, allocate to RD
-  longint idle_wait;
 
   task automatic idle_latency();
     longint worst;
@@ -1088,6 +1204,7 @@ module tb_epm_sched;
     int  seed;
     real percent;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    trace_lat = $test$plusargs("trace_lat");
     void'($urandom(seed));
 
     cycle          = 0;
@@ -1133,6 +1250,7 @@ module tb_epm_sched;
     rate_writes    = 0;
     idle_wait      = 0;
     latency_missed = 1'b0;
+    steer_on       = 1'b0;
     for (int e = 0; e < N; e++) begin
       rd_entry[e] = '{default: 0};
       wr_entry[e] = '{default: 0};
@@ -1160,13 +1278,16 @@ module tb_epm_sched;
     rst_n <= 1'b1;
     repeat (4) @(posedge clk);
 
-    // Latency class under load, run on its own
+    // Latency class under load, run on its own, in every refresh mode or in
+    // the same-bank modes alone with +same_bank_only
     if ($test$plusargs("latency")) begin
       idle_latency();
       loaded_latency("same-bank refresh", 1'b1, 1'b0, 80000);
       loaded_latency("same-bank refresh, temperature flag", 1'b1, 1'b1, 80000);
-      loaded_latency("all-bank refresh", 1'b0, 1'b0, 80000);
-      loaded_latency("all-bank refresh, temperature flag", 1'b0, 1'b1, 80000);
+      if (!$test$plusargs("same_bank_only")) begin
+        loaded_latency("all-bank refresh", 1'b0, 1'b0, 80000);
+        loaded_latency("all-bank refresh, temperature flag", 1'b0, 1'b1, 80000);
+      end
       if (u_model.violations() != 0) fail("the DDR5 model flagged a violation");
       if (latency_missed) fail("latency class over the specification's bounds");
       $display("TEST PASSED");
@@ -1199,6 +1320,9 @@ module tb_epm_sched;
 
     // Column rate on row hits
     measure_rate();
+
+    // Same-bank refresh steered around a waited-on bank index
+    refresh_steering();
 
     // Same-bank refresh with mixed traffic, firmware and a latency storm
     set_refresh(1'b1, 1'b1);

@@ -17,8 +17,14 @@ UNIT_TESTS += sched_latency
 sched_latency_TOP  := tb_epm_sched
 sched_latency_SRCS := $(sched_SRCS)
 sched_latency_ARGS := +latency
-# Known failure: latency-class 99.9th percentile is 230 to 320 cycles over idle in every refresh mode
+# Known failure: with all-bank refresh the 99.9th percentile is 173 to 196 cycles over idle, because tRFC alone is 177 cycles
 sched_latency_XFAIL := 1
+
+# Latency class under load with same-bank refresh, with and without the temperature flag
+UNIT_TESTS += sched_latency_same_bank
+sched_latency_same_bank_TOP  := tb_epm_sched
+sched_latency_same_bank_SRCS := $(sched_SRCS)
+sched_latency_same_bank_ARGS := +latency +same_bank_only
 
 # Bandwidth targets with refresh off and in each refresh mode
 UNIT_TESTS += sched_bandwidth
