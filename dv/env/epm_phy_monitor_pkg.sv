@@ -22,6 +22,10 @@ package epm_phy_monitor_pkg;
     epm_phy_event          events    [$];
     realtime               bursts    [SUBCHANNELS][$];
 
+    // Launch time of the last refresh of each bank index, kept always
+    realtime               last_refab[SUBCHANNELS][RANKS];
+    realtime               last_refsb[SUBCHANNELS][RANKS][BANKS_PER_BG];
+
     longint unsigned       cycles;
     longint unsigned       reads     [SUBCHANNELS];
     longint unsigned       writes    [SUBCHANNELS];
@@ -33,6 +37,8 @@ package epm_phy_monitor_pkg;
       recording = 1'b0;
       record_sc = 0;
       cycles    = 0;
+      foreach (last_refab[sc, rank]) last_refab[sc][rank] = -1.0e12;
+      foreach (last_refsb[sc, rank, index]) last_refsb[sc][rank][index] = -1.0e12;
       foreach (reads[sc]) begin
         reads[sc]      = 0;
         writes[sc]     = 0;
@@ -63,6 +69,10 @@ package epm_phy_monitor_pkg;
             if (cmd.cmd == CMD_RD) reads[sc]++;
             if (cmd.cmd == CMD_WR) writes[sc]++;
             if (cmd.cmd == CMD_REFAB || cmd.cmd == CMD_REFSB) refreshes[sc]++;
+            if (cmd.cmd == CMD_REFAB) last_refab[sc][cmd.rank] = launch + slot * CORE_PERIOD_PS / SLOTS;
+            if (cmd.cmd == CMD_REFSB) begin
+              last_refsb[sc][cmd.rank][cmd.bank] = launch + slot * CORE_PERIOD_PS / SLOTS;
+            end
             if (recording && sc == record_sc) begin
               event_record     = new();
               event_record.sc  = sc;

@@ -94,25 +94,25 @@ direct_corner_fwq_traffic_ARGS  := +test=fwq_traffic +verilator+seed+3403 $(TOP_
 TOP_TESTS += direct_corner_sched_age
 direct_corner_sched_age_BUILD := direct
 direct_corner_sched_age_ARGS  := +test=sched_age +refresh=0 +verilator+seed+3501 $(TOP_RUN)
-# Known failure: with refresh off a row-miss read behind row hits took 287 cycles against RD_AGE_CAP 128
+# Known failure: a row-miss read behind row hits took 283 cycles from its send against RD_AGE_CAP 128 plus 100, about 120 of them ahead of the scheduler
 direct_corner_sched_age_XFAIL := 1
 
 TOP_TESTS += direct_corner_sched_age_refresh
 direct_corner_sched_age_refresh_BUILD := direct
 direct_corner_sched_age_refresh_ARGS  := +test=sched_age +verilator+seed+3504 $(TOP_RUN)
-# Known failure: a row-miss read waits about 7,000 cycles behind a scheduled same-bank refresh while row hits keep its bank open
+# Known failure: with refresh on the row-miss read took 385 cycles from its send against RD_AGE_CAP 128 plus 100
 direct_corner_sched_age_refresh_XFAIL := 1
 
 TOP_TESTS += direct_corner_sched_drain
 direct_corner_sched_drain_BUILD := direct
 direct_corner_sched_drain_ARGS  := +test=sched_drain +refresh=0 +verilator+seed+3503 $(TOP_RUN)
-# Known failure: with two hosts reading subchannel 0, 30 completed writes stayed unissued for 1,030 cycles above WR_HIGH 16
+# Known failure: 567 cycles at WR_HIGH + 2 or more against 150, with all 64 writes in one bank group at one per tCCD_L_WR (12 cycles)
 direct_corner_sched_drain_XFAIL := 1
 
 TOP_TESTS += direct_corner_page_close
 direct_corner_page_close_BUILD := direct
 direct_corner_page_close_ARGS  := +test=page_close +refresh=0 +verilator+seed+3502 $(TOP_RUN)
-# Known failure: reads wait about 290 cycles before reaching the scheduler while background clear writes run, so a row-hit stream never has its next read queued within PAGE_MAX
+# Known failure: background clear writes to other rows of the same bank close the page between reads, so no read of the row-hit stream finds it open
 direct_corner_page_close_XFAIL := 1
 
 # ---- Error log ----

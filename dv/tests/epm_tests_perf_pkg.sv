@@ -314,6 +314,22 @@ package epm_tests_perf_pkg;
       back    = 0.0;
       refresh = 0;
       writes  = 0;
+
+      // A refresh of the read's bank still running when the request was sent,
+      // or a REFsb of its rank still within tREFSBRD, makes the sample not
+      // idle as well
+      if (env.phy.last_refab[sc][dram.rank] +
+          real'(env.setup.timing.t_rfc) * CORE_PERIOD_PS / SLOTS > req.sent ||
+          env.phy.last_refsb[sc][dram.rank][dram.bank] +
+          real'(env.setup.timing.t_rfcsb) * CORE_PERIOD_PS / SLOTS > req.sent) begin
+        refresh++;
+      end
+      for (int index = 0; index < BANKS_PER_BG; index++) begin
+        if (env.phy.last_refsb[sc][dram.rank][index] +
+            real'(env.setup.timing.t_refsbrd) * CORE_PERIOD_PS / SLOTS > req.sent) begin
+          refresh++;
+        end
+      end
       // The response is at the port from the host edge before the one that
       // sampled it.
       total   = (answered - HOST_PERIOD_PS - req.sent) / CORE_PERIOD_PS;

@@ -26,20 +26,16 @@ direct_bandwidth_mixed_ARGS  := +test=bandwidth_mixed +verilator+seed+8809 $(TOP
 TOP_TESTS += direct_lat_load_same_bank
 direct_lat_load_same_bank_BUILD := direct
 direct_lat_load_same_bank_ARGS  := +test=lat_load +verilator+seed+6101 $(TOP_RUN)
-# Known failure: 99.9th percentile 80.4 cycles over idle, over the specification's 80
-direct_lat_load_same_bank_XFAIL := 1
 
 TOP_TESTS += direct_lat_load_all_bank
 direct_lat_load_all_bank_BUILD := direct
 direct_lat_load_all_bank_ARGS  := +test=lat_load +lat_refresh=all +verilator+seed+6102 $(TOP_RUN)
-# Known failure: 99.9th percentile 178.8 and longest 214.8 cycles over idle, over the specification's 80 and 200
+# Known failure: 99.9th percentile 170.4 cycles over idle, over the specification's 80, because tRFC alone is 177 cycles
 direct_lat_load_all_bank_XFAIL := 1
 
 TOP_TESTS += direct_lat_load_hot
 direct_lat_load_hot_BUILD := direct
 direct_lat_load_hot_ARGS  := +test=lat_load +lat_hot=1 +verilator+seed+6103 $(TOP_RUN)
-# Known failure: 99.9th percentile 106.8 cycles over idle with the temperature flag, over the specification's 80
-direct_lat_load_hot_XFAIL := 1
 
 TOP_TESTS += switched_lat_load_same_bank
 switched_lat_load_same_bank_BUILD := switched
