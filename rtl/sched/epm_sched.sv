@@ -264,10 +264,10 @@ module epm_sched
 
   // A latency-class read that waits out a REFsb of its index takes its ACT
   // when tRFCsb ends. Writes stop one write-to-read turnaround ahead of that.
-  logic [REM_W-1:0] turn_r;
-  logic [REM_W-1:0] ref_busy_load_r;
-  logic [REM_W-1:0] ref_busy_r [RANKS];
-  logic [ BANK_W-1:0] ref_index_r[RANKS];
+  logic [ REM_W-1:0] turn_r;
+  logic [ REM_W-1:0] ref_busy_load_r;
+  logic [ REM_W-1:0] ref_busy_r      [RANKS];
+  logic [BANK_W-1:0] ref_index_r     [RANKS];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
