@@ -126,12 +126,14 @@ coverage:
 # ---- Formal ----
 FORMAL_PROOFS := $(notdir $(patsubst %/,%,$(dir $(wildcard formal/*/*.sby))))
 
+# A proof with tasks runs each of them, and fails if any fails
 formal-%:
 	@mkdir -p $(BUILD)/formal
-	@if sby -f -d $(BUILD)/formal/$* formal/$*/$*.sby > $(BUILD)/formal/$*.log 2>&1; then \
-	  echo "PASS   formal $* ($$(grep -o 'DONE.*' $(BUILD)/formal/$*.log | tail -1))"; \
+	@mode="$$(awk '/^(mode|depth) / {printf "%s%s", sep, $$0; sep=", "}' formal/$*/$*.sby)"; \
+	if sby -f --prefix $(BUILD)/formal/$* formal/$*/$*.sby > $(BUILD)/formal/$*.log 2>&1; then \
+	  echo "PASS   formal $* ($$mode: $$(grep -o 'DONE.*' $(BUILD)/formal/$*.log | sort -u | paste -sd ' '))"; \
 	else \
-	  echo "FAIL   formal $* ($$(grep -o 'DONE.*' $(BUILD)/formal/$*.log | tail -1), see $(BUILD)/formal/$*.log)"; \
+	  echo "FAIL   formal $* ($$mode: $$(grep -o 'DONE.*' $(BUILD)/formal/$*.log | sort -u | paste -sd ' '), see $(BUILD)/formal/$*.log)"; \
 	  exit 1; \
 	fi
 

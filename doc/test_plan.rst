@@ -91,9 +91,9 @@ the harness and whether the proof is unbounded or bounded at a stated depth.
 ============================  ================================================  ======================  ======================
 Property                      Statement                                         Proof                   Simulation
 ============================  ================================================  ======================  ======================
-p_pop_fresh                   a pop takes a word pushed after the last pop of   cdc_fifo, fails (open)  common_cdc_fifo, tops
+p_pop_fresh                   a pop takes a word pushed after the last pop of   cdc_fifo, 80 steps      common_cdc_fifo, tops
                               its slot, so no word is popped twice
-p_pop_data                    a popped word is the one last written to its      cdc_fifo, fails (open)  common_cdc_fifo, tops
+p_pop_data                    a popped word is the one last written to its      cdc_fifo, 80 steps      common_cdc_fifo, tops
                               slot
 p_flip_onto_idle              the epoch flips only onto an idle epoch           extent_mgr, 13 cycles   tops
 p_one_done                    a command ends exactly once                       extent_mgr, 13 cycles   tops
@@ -108,20 +108,34 @@ p_drain_not_active            a drained extent never becomes active directly    
 p_free_to_clearing            a free extent never becomes active directly       extent_mgr, 13 cycles   tops
 ============================  ================================================  ======================  ======================
 
-The clock-crossing FIFO is proved at a width of 2 bits and a depth of 4
-words, with both clocks free, each side reset at its first edges, and each
-side's inputs taken at the falling edge of its clock. A flush may discard
-words without a pop, so the properties allow a push onto a word not yet
-popped. Order across slots and a bound on the time a pushed word takes to
-show are not yet proved.
+The clock-crossing FIFO is checked at a width of 2 bits and a depth of 4
+words, with each side reset at its first edges and each side's inputs taken
+at the falling edge of its clock. A flush may discard words without a pop, so
+the properties allow a push onto a word not yet popped. The clocks keep the
+ratio of the specification. Between two rising edges of the slower clock the
+faster one rises once or twice, and between two rising edges of the faster
+clock the slower one rises at most once. The check runs twice, with the write
+side on the slower clock (task ``host_to_core``) and on the faster one (task
+``core_to_host``). It is a bounded check of 80 solver steps (``abc bmc3``),
+in which the faster clock completes at most 40 cycles, and it takes about 8
+CPU-minutes for both tasks. An unbounded proof with ``abc pdr`` did not
+converge in 10 minutes on a shared machine and is not part of the target.
+Order across slots and a bound on the time a pushed word takes to show are
+not yet proved.
 
-Both FIFO properties fail in ``make formal``. In the counterexample both
-sides leave a flush, the write side starts first and pushes one word, then
-clears its pointer once more, and the read side starts with the pushed
-pointer still in its synchronizer. It pops the word and then slots that were
-never written. The harness leaves the clock ratio free, and whether the
-500 and 600 MHz clocks can reach this order is not yet settled. The unit
-test, which checks the same properties in simulation, passes.
+Before the current flush handshake the check failed at step 40 of
+``core_to_host``. Both sides left a flush, the core side was reset for one
+cycle while the acknowledge of that flush was still on its way back, took
+it as the acknowledge of its new request, started and pushed a word, and
+then stopped and cleared its pointer when the host side answered the new
+request late. The host side started with the pushed pointer still in its
+synchronizer and popped the word and then slots never written. The
+specification sets no shortest reset, so the FIFO was changed. A side in
+reset or flushing now raises a stop bit of its own, and it raises its flush
+request only after the acknowledge has been low for 16 of its cycles. The
+host port resets the core side of its crossings for at least two core
+cycles, and whether a reset that long could reach the old order was not
+checked.
 
 The extent manager has no parameter for the table size, so the harness keeps
 all 512 entries and lets commands name only extents 0 to 3, and the

@@ -1,13 +1,18 @@
+[tasks]
+host_to_core
+core_to_host
+
 [options]
-mode prove
-depth 40
+mode bmc
+depth 80
 multiclock on
 
 [engines]
-abc pdr
+abc bmc3
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL epm_sync.sv epm_cdc_fifo.sv epm_cdc_fifo_props.sv epm_cdc_fifo_bind.sv fv_epm_cdc_fifo.sv --top fv_epm_cdc_fifo
+host_to_core: read_slang -G WR_PER_RD=1 -G RD_PER_WR=2 -D SYNTHESIS -D FORMAL epm_sync.sv epm_cdc_fifo.sv epm_cdc_fifo_props.sv epm_cdc_fifo_bind.sv fv_epm_cdc_fifo.sv --top fv_epm_cdc_fifo
+core_to_host: read_slang -G WR_PER_RD=2 -G RD_PER_WR=1 -D SYNTHESIS -D FORMAL epm_sync.sv epm_cdc_fifo.sv epm_cdc_fifo_props.sv epm_cdc_fifo_bind.sv fv_epm_cdc_fifo.sv --top fv_epm_cdc_fifo
 prep -top fv_epm_cdc_fifo
 
 [files]

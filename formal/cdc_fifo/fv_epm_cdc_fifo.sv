@@ -4,7 +4,9 @@
 
 module fv_epm_cdc_fifo #(
     parameter int WIDTH      = 2,
-    parameter int DEPTH_LOG2 = 2
+    parameter int DEPTH_LOG2 = 2,
+    parameter int WR_PER_RD  = 1,
+    parameter int RD_PER_WR  = 2
 ) (
     input logic             wr_clk,
     input logic             wr_rst_n,
@@ -71,6 +73,31 @@ module fv_epm_cdc_fifo #(
 
   m_rd_reset_first :
   assume property (@(negedge rd_clk) (rd_edges_r >= 2'd2) || !rd_rst_n);
+
+  // ---- Clock ratio ----
+  // The host clock runs at 500 MHz and the core clock at 600 MHz. Between two
+  // rising edges of the slower clock the faster one rises once or twice, and
+  // between two rising edges of the faster clock the slower one rises at most
+  // once. The solver is held to that, with either side as the slower one.
+  logic [2:0] wr_rises_r = '0;
+  logic [2:0] rd_rises_r = '0;
+  logic [2:0] wr_rises_at_rd_r = '0;
+  logic [2:0] rd_rises_at_wr_r = '0;
+
+  always_ff @(posedge wr_clk) begin
+    wr_rises_r       <= wr_rises_r + 1'b1;
+    rd_rises_at_wr_r <= rd_rises_r;
+  end
+
+  always_ff @(posedge rd_clk) begin
+    rd_rises_r       <= rd_rises_r + 1'b1;
+    wr_rises_at_rd_r <= wr_rises_r;
+  end
+
+  always_comb begin
+    m_wr_ratio : assume (3'(wr_rises_r - wr_rises_at_rd_r) <= 3'(WR_PER_RD));
+    m_rd_ratio : assume (3'(rd_rises_r - rd_rises_at_wr_r) <= 3'(RD_PER_WR));
+  end
 
   // ---- Interface rules ----
   // Full and empty change only at rising edges, so the values seen at the

@@ -33,66 +33,104 @@ module epm_cdc_fifo #(
   localparam int DEPTH = 1 << DEPTH_LOG2;
   localparam int PTR_W = DEPTH_LOG2 + 1;
   localparam logic [PTR_W-1:0] FULL_FLIP = PTR_W'(3) << (PTR_W - 2);
+  localparam int QUIET_CYCLES = 16;
+  localparam int QUIET_W = $clog2(QUIET_CYCLES + 1);
 
   // ---- Flush handshake ----
-  // Each side leaves reset with its flush request raised. The other side stops,
-  // clears its own pointer and acknowledges. The requester then clears its
-  // pointer and drops the request, and the acknowledge drops in turn. A side runs
-  // only after it has seen both handshakes idle on two consecutive cycles, which
-  // covers the one-cycle skew between separately synchronized bits. Pointers are
-  // cleared by the flush and never by the reset, because a pointer that jumps
-  // while the other side still runs would be read as valid entries. Until a
-  // write-side reset reaches the read side, words pushed before it can still be
-  // popped, and the rest are discarded by the flush.
-  logic             wr_req_r;
-  logic             wr_ack_r;
-  logic             wr_cleared_r;
-  logic             wr_idle_r;
-  logic             wr_run_r;
-  logic             wr_idle;
-  logic             wr_clear;
-  logic             rd_req_sync;
-  logic             rd_ack_sync;
+  // A side in reset or flushing raises its stop bit, and the other side stops
+  // while it sees it. After reset each side raises its flush request. The other
+  // side clears its own pointer and acknowledges, the requester then clears its
+  // pointer and drops its request and stop bit, and the acknowledge drops in
+  // turn. A side runs only after it has seen both handshakes idle on two
+  // consecutive cycles, which covers the one-cycle skew between separately
+  // synchronized bits. Pointers are cleared by the flush and never by the reset,
+  // because a pointer that jumps while the other side still runs would be read as
+  // valid entries. Until a write-side reset reaches the read side, words pushed
+  // before it can still be popped, and the rest are discarded by the flush.
+  //
+  // A short reset can cut a handshake off while the acknowledge of the old
+  // request is still on its way back. A side therefore holds its request low
+  // until the acknowledge has been low for QUIET_CYCLES of its own cycles, longer
+  // than that round trip at any clock ratio up to 2:1, so that it never takes the
+  // old acknowledge for the new one.
+  logic [QUIET_W-1:0] wr_quiet_r;
+  logic               wr_asked_r;
+  logic               wr_quiet_done;
+  logic [QUIET_W-1:0] rd_quiet_r;
+  logic               rd_asked_r;
+  logic               rd_quiet_done;
 
-  logic             rd_req_r;
-  logic             rd_ack_r;
-  logic             rd_cleared_r;
-  logic             rd_idle_r;
-  logic             rd_run_r;
-  logic             rd_idle;
-  logic             rd_clear;
-  logic             wr_req_sync;
-  logic             wr_ack_sync;
+  logic               wr_stop_r;
+  logic               wr_req_r;
+  logic               wr_ack_r;
+  logic               wr_cleared_r;
+  logic               wr_idle_r;
+  logic               wr_run_r;
+  logic               wr_idle;
+  logic               wr_clear;
+  logic               rd_stop_sync;
+  logic               rd_req_sync;
+  logic               rd_ack_sync;
+
+  logic               rd_stop_r;
+  logic               rd_req_r;
+  logic               rd_ack_r;
+  logic               rd_cleared_r;
+  logic               rd_idle_r;
+  logic               rd_run_r;
+  logic               rd_idle;
+  logic               rd_clear;
+  logic               wr_stop_sync;
+  logic               wr_req_sync;
+  logic               wr_ack_sync;
 
   // ---- Pointers ----
-  logic [PTR_W-1:0] wr_bin_r;
-  logic [PTR_W-1:0] wr_bin_nxt;
-  logic [PTR_W-1:0] wr_gray_r;
-  logic [PTR_W-1:0] rd_gray_wr_sync;
-  logic             wr_full_ptr;
-  logic             push_ok;
+  logic [  PTR_W-1:0] wr_bin_r;
+  logic [  PTR_W-1:0] wr_bin_nxt;
+  logic [  PTR_W-1:0] wr_gray_r;
+  logic [  PTR_W-1:0] rd_gray_wr_sync;
+  logic               wr_full_ptr;
+  logic               push_ok;
 
-  logic [PTR_W-1:0] rd_bin_r;
-  logic [PTR_W-1:0] rd_bin_nxt;
-  logic [PTR_W-1:0] rd_gray_r;
-  logic [PTR_W-1:0] wr_gray_rd_sync;
-  logic             rd_empty_ptr;
-  logic             pop_ok;
+  logic [  PTR_W-1:0] rd_bin_r;
+  logic [  PTR_W-1:0] rd_bin_nxt;
+  logic [  PTR_W-1:0] rd_gray_r;
+  logic [  PTR_W-1:0] wr_gray_rd_sync;
+  logic               rd_empty_ptr;
+  logic               pop_ok;
 
   // ---- Write side control ----
-  assign wr_idle  = !wr_req_r && !wr_ack_r && !rd_req_sync && !rd_ack_sync;
-  assign wr_clear = i_wr_rst_n && !wr_run_r && (rd_req_sync || rd_ack_sync);
+  assign wr_quiet_done = (wr_quiet_r == QUIET_W'(QUIET_CYCLES));
+  assign wr_idle       = !wr_stop_r && !wr_ack_r && !rd_stop_sync && !rd_ack_sync;
+  assign wr_clear      = i_wr_rst_n && !wr_run_r && (rd_req_sync || (wr_req_r && rd_ack_sync));
 
   always_ff @(posedge i_wr_clk) begin
     if (!i_wr_rst_n) begin
-      wr_req_r     <= 1'b1;
+      wr_quiet_r <= '0;
+    end else if (rd_ack_sync) begin
+      wr_quiet_r <= '0;
+    end else if (!wr_quiet_done) begin
+      wr_quiet_r <= wr_quiet_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_wr_clk) begin
+    if (!i_wr_rst_n) begin
+      wr_asked_r   <= 1'b0;
+      wr_stop_r    <= 1'b1;
+      wr_req_r     <= 1'b0;
       wr_ack_r     <= 1'b0;
       wr_cleared_r <= 1'b0;
       wr_idle_r    <= 1'b0;
       wr_run_r     <= 1'b0;
     end else begin
-      if (wr_cleared_r && rd_ack_sync) begin
-        wr_req_r <= 1'b0;
+      if (!wr_asked_r && wr_quiet_done) begin
+        wr_asked_r <= 1'b1;
+        wr_req_r   <= 1'b1;
+      end
+      if (wr_req_r && wr_cleared_r && rd_ack_sync) begin
+        wr_stop_r <= 1'b0;
+        wr_req_r  <= 1'b0;
       end
       wr_ack_r     <= wr_cleared_r && rd_req_sync;
       wr_cleared_r <= !wr_run_r && (wr_cleared_r || wr_clear);
@@ -131,19 +169,37 @@ module epm_cdc_fifo #(
   end
 
   // ---- Read side control ----
-  assign rd_idle  = !rd_req_r && !rd_ack_r && !wr_req_sync && !wr_ack_sync;
-  assign rd_clear = i_rd_rst_n && !rd_run_r && (wr_req_sync || wr_ack_sync);
+  assign rd_quiet_done = (rd_quiet_r == QUIET_W'(QUIET_CYCLES));
+  assign rd_idle       = !rd_stop_r && !rd_ack_r && !wr_stop_sync && !wr_ack_sync;
+  assign rd_clear      = i_rd_rst_n && !rd_run_r && (wr_req_sync || (rd_req_r && wr_ack_sync));
 
   always_ff @(posedge i_rd_clk) begin
     if (!i_rd_rst_n) begin
-      rd_req_r     <= 1'b1;
+      rd_quiet_r <= '0;
+    end else if (wr_ack_sync) begin
+      rd_quiet_r <= '0;
+    end else if (!rd_quiet_done) begin
+      rd_quiet_r <= rd_quiet_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_rd_clk) begin
+    if (!i_rd_rst_n) begin
+      rd_asked_r   <= 1'b0;
+      rd_stop_r    <= 1'b1;
+      rd_req_r     <= 1'b0;
       rd_ack_r     <= 1'b0;
       rd_cleared_r <= 1'b0;
       rd_idle_r    <= 1'b0;
       rd_run_r     <= 1'b0;
     end else begin
-      if (rd_cleared_r && wr_ack_sync) begin
-        rd_req_r <= 1'b0;
+      if (!rd_asked_r && rd_quiet_done) begin
+        rd_asked_r <= 1'b1;
+        rd_req_r   <= 1'b1;
+      end
+      if (rd_req_r && rd_cleared_r && wr_ack_sync) begin
+        rd_stop_r <= 1'b0;
+        rd_req_r  <= 1'b0;
       end
       rd_ack_r     <= rd_cleared_r && wr_req_sync;
       rd_cleared_r <= !rd_run_r && (rd_cleared_r || rd_clear);
@@ -186,6 +242,16 @@ module epm_cdc_fifo #(
 
   epm_sync #(
       .WIDTH      (1),
+      .RESET_VALUE(1'b1)
+  ) u_sync_wr_stop (
+      .i_clk  (i_rd_clk),
+      .i_rst_n(i_rd_rst_n),
+      .i_data (wr_stop_r),
+      .o_data (wr_stop_sync)
+  );
+
+  epm_sync #(
+      .WIDTH      (1),
       .RESET_VALUE(1'b0)
   ) u_sync_wr_req (
       .i_clk  (i_rd_clk),
@@ -213,6 +279,16 @@ module epm_cdc_fifo #(
       .i_rst_n(i_wr_rst_n),
       .i_data (rd_gray_r),
       .o_data (rd_gray_wr_sync)
+  );
+
+  epm_sync #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b1)
+  ) u_sync_rd_stop (
+      .i_clk  (i_wr_clk),
+      .i_rst_n(i_wr_rst_n),
+      .i_data (rd_stop_r),
+      .o_data (rd_stop_sync)
   );
 
   epm_sync #(
@@ -276,6 +352,30 @@ module epm_cdc_fifo #(
   a_rd_clear_stopped :
   assert property (@(posedge i_rd_clk) rd_clear |-> !rd_run_r && !pop_ok)
   else $error("epm_cdc_fifo: read pointer cleared while running");
+
+  a_wr_req_stopped :
+  assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n) wr_req_r |-> wr_stop_r && !wr_run_r)
+  else $error("epm_cdc_fifo: write side requests a flush while not stopped");
+
+  a_rd_req_stopped :
+  assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n) rd_req_r |-> rd_stop_r && !rd_run_r)
+  else $error("epm_cdc_fifo: read side requests a flush while not stopped");
+
+  a_wr_req_quiet :
+  assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n) $rose(
+      wr_req_r
+  ) |-> $past(
+      wr_quiet_done
+  ))
+  else $error("epm_cdc_fifo: write side requests a flush before the acknowledge was quiet");
+
+  a_rd_req_quiet :
+  assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n) $rose(
+      rd_req_r
+  ) |-> $past(
+      rd_quiet_done
+  ))
+  else $error("epm_cdc_fifo: read side requests a flush before the acknowledge was quiet");
 
   a_wr_controls_known :
   assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n) !$isunknown(i_wr_push))
