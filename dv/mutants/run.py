@@ -5,7 +5,7 @@
 """Runs every row of mutants.tsv whose unit is named on the command line.
 
 A mutant that is not killed fails the run unless it is proved equivalent
-(equivalent.tsv names the module to compare, and eqy must pass), waived
+(equivalent.tsv names the module to compare, and the proof must pass), waived
 (waived.tsv, at most two, each with a reason) or listed as an open known issue
 (known.tsv).
 
@@ -17,12 +17,22 @@ counts as a kill only when the test itself failed (a check, an assertion or
 the testbench's cycle watchdog). A build error or the wall-clock limit is no
 kill. The run fails with fewer than LIVE_ROWS live rows, and the draw target
 then adds rows to the table.
+
+Every test first runs once on the unmutated tree, and its mutants run only if
+it passes there. Mutant builds compile their C++ without optimization, because
+each binary runs once, and go through ccache where it is installed, so that the
+objects a mutation leaves unchanged are not compiled again. A row listed in
+equivalent.tsv is proved instead of run: its module is elaborated from both
+trees, and the mutant is equivalent if the two netlists are the same or Yosys
+proves them equivalent.
 """
 
 import os
+import resource
 import shutil
 import subprocess
 import sys
+import threading
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -31,8 +41,10 @@ WAIVED = Path(__file__).with_name("waived.tsv")
 KNOWN = Path(__file__).with_name("known.tsv")
 EQUIVALENT = Path(__file__).with_name("equivalent.tsv")
 COPY = ["rtl", "dv", "sw", "formal", "Makefile"]
+ROOT = Path("build/mutants")
+BASE = ROOT / "base"
 LIVE_ROWS = 30
-EQY_LIMIT = 3600
+PROOF_LIMIT = 1800
 
 
 def listed_ids(path):
@@ -55,30 +67,100 @@ def locate(lines, number, old):
     return min(matches, key=lambda i: abs(i - (int(number) - 1)))
 
 
-def prove(work, path, module):
-    """Compares the mutated module with the original one with eqy."""
-    sources = Path("rtl/epm_direct.f").read_text().split()
-    gold = " ".join(str(Path(source).resolve()) for source in sources)
-    gate = " ".join(str((work / source).resolve()) for source in sources)
-    config = work / "equivalence.eqy"
-    config.write_text(
-        f"[gold]\nread_slang -D SYNTHESIS {gold} --top {module}\nprep -top {module}\n\n"
-        f"[gate]\nread_slang -D SYNTHESIS {gate} --top {module}\nprep -top {module}\n\n"
-        "[partition *]\nmerge *\n\n[strategy sat]\nuse sat\ndepth 2\n")
+def build_env():
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        env["OBJCACHE"] = "ccache"
+        env["CCACHE_DIR"] = str((ROOT / "ccache").resolve())
+        env["CCACHE_SLOPPINESS"] = "pch_defines,time_macros"
+    return env
+
+
+def test_flags():
+    """Each test's own Verilator flags, as the test makefiles set them."""
+    dump = subprocess.run(["make", "-pq", "--no-print-directory", "lint"], capture_output=True,
+                          text=True, check=False).stdout
+    flags = {}
+    for line in dump.splitlines():
+        name, _, value = line.partition(" := ")
+        if name.endswith("_FLAGS") and " " not in name:
+            flags[name[:-len("_FLAGS")]] = value
+    return flags
+
+
+def run_test(tree, build, test, flags):
+    """Builds and runs one test in a tree, returns its result line."""
+    subprocess.run(["make", "--no-print-directory", "JOBS=1", f"BUILD={build}",
+                    f"{test}_FLAGS={flags.get(test, '')} -CFLAGS -O0",
+                    f"{build}/results/{test}.result"],
+                   cwd=tree, env=build_env(), stdout=subprocess.DEVNULL,
+                   stderr=subprocess.DEVNULL, check=False)
+    result = Path(tree) / build / "results" / f"{test}.result"
+    return result.read_text().strip() if result.exists() else None
+
+
+class Unmutated:
+    """Result of each test on the unmutated tree, run once when first needed."""
+
+    def __init__(self, tests, flags):
+        self.flags = flags
+        self.locks = {test: threading.Lock() for test in tests}
+        self.results = {}
+
+    def result(self, test):
+        with self.locks[test]:
+            if test not in self.results:
+                self.results[test] = run_test(".", BASE, test, self.flags) or "no result"
+            return self.results[test]
+
+
+def yosys(script, log):
+    """Runs one Yosys script; a time-out counts as a failure."""
     try:
-        done = subprocess.run(["eqy", "-f", config.name, "-d", "eqy"], cwd=work,
+        done = subprocess.run(["yosys", "-q", "-l", str(log), "-p", script],
                               stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
-                              timeout=EQY_LIMIT, check=False)
+                              timeout=PROOF_LIMIT, check=False)
     except subprocess.TimeoutExpired:
-        return False, "eqy time-out"
-    log = (work / "eqy" / "logfile.txt")
-    status = log.read_text().strip().splitlines()[-1] if log.exists() else "no eqy log"
-    return done.returncode == 0, status.split("] ", 1)[-1]
+        return False
+    return done.returncode == 0
 
 
-def run(row, root, modules):
+def prove(work, module):
+    """Compares the mutated module with the original one.
+
+    Both are elaborated with read_slang, together with the wrappers under
+    formal/mutants that expose package functions as modules. The same netlist,
+    source attributes aside, needs no further proof. Otherwise Yosys matches
+    the two by signal names and proves every matched signal equal, with
+    undefined bits read as zero.
+    """
+    sources = Path("rtl/epm_direct.f").read_text().split()
+    sources += [str(path) for path in sorted(Path("formal/mutants").glob("*.sv"))]
+    nets = {}
+    for side, tree in (("gold", Path(".")), ("gate", work)):
+        files = " ".join(str((tree / source).resolve()) for source in sources)
+        netlist = work / f"{side}.il"
+        if not yosys(f"read_slang -D SYNTHESIS {files} --top {module}; write_rtlil {netlist}",
+                     work / f"{side}_read.log"):
+            return False, f"{side} does not elaborate"
+        nets[side] = [line for line in netlist.read_text().splitlines()
+                      if line.strip() and not line.strip().startswith("attribute ")]
+    if nets["gold"] == nets["gate"]:
+        return True, "same netlist"
+    for side in ("gold", "gate"):
+        if not yosys(f"read_rtlil {work / side}.il; prep -flatten -top {module}; memory -nomap; "
+                     f"memory_map; opt_clean; setundef -zero; rename {module} {side}; "
+                     f"write_rtlil {work / side}_prep.il", work / f"{side}_prep.log"):
+            return False, f"{side} does not prepare"
+    proved = yosys(f"read_rtlil {work / 'gold_prep.il'}; read_rtlil {work / 'gate_prep.il'}; "
+                   "equiv_make gold gate equiv; hierarchy -top equiv; opt_clean; equiv_struct; "
+                   "equiv_simple; equiv_induct; equiv_status -assert", work / "equiv.log")
+    return proved, "equiv_status: every signal proved" if proved else "equiv_status: unproved"
+
+
+def run(row, modules, flags, unmutated):
     ident, unit, path, number, _kind, old, new, test = row
-    work = root / ident
+    work = ROOT / ident
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
     for item in COPY:
@@ -99,22 +181,23 @@ def run(row, root, modules):
     target.write_text("".join(lines))
     where = f"line {index + 1}"
 
-    subprocess.run(["make", "--no-print-directory", f"build/results/{test}.result"], cwd=work,
-                   stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL, check=False)
-    result = work / "build" / "results" / f"{test}.result"
-    if not result.exists():
+    if ident in modules:
+        proved, status = prove(work, modules[ident])
+        if proved:
+            return "EQUIVALENT", f"{where}, {modules[ident]}: {status}"
+    if not unmutated.result(test).startswith("PASS"):
+        return "ERROR", f"{where}, unmutated {test}: {unmutated.result(test)}"
+    result = run_test(work, "build", test, flags)
+    if result is None:
         return "ERROR", "no result"
-    verdict = f"{where}, " + result.read_text().strip()
+    verdict = f"{where}, {result}"
     if "build failed" in verdict:
         return "NO-BUILD", verdict
     if "wall-clock" in verdict:
         return "TIMEOUT", verdict
-    if not verdict.split(", ", 1)[1].startswith("PASS"):
+    if not result.startswith("PASS"):
         return "KILLED", verdict
     if ident in modules:
-        proved, status = prove(work, path, modules[ident])
-        if proved:
-            return "EQUIVALENT", f"{where}, {modules[ident]}: {status}"
         return "SURVIVED", f"{verdict}, {modules[ident]}: {status}"
     return "SURVIVED", verdict
 
@@ -137,7 +220,6 @@ def main():
         print(count_live())
         return 0
     units = set(sys.argv[1:])
-    root = Path("build/mutants")
     table = [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line]
     rows = [row for row in table if row[1] in units]
     every_unit = {row[1] for row in table} <= units
@@ -149,8 +231,14 @@ def main():
     known = listed_ids(KNOWN)
     modules = listed_modules(EQUIVALENT)
     jobs = int(os.environ.get("MUTANT_JOBS", "2"))
+    flags = test_flags()
+    unmutated = Unmutated({row[7] for row in rows}, flags)
+    first = sorted({row[7] for row in rows if row[0] not in modules})
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        outcomes = list(pool.map(lambda row: run(row, root, modules), rows))
+        list(pool.map(unmutated.result, first))
+        outcomes = list(pool.map(lambda row: run(row, modules, flags, unmutated), rows))
+    for test, result in sorted(unmutated.results.items()):
+        print(f"unmutated\t{test}\t{result}")
     bad = 0
     listed = 0
     live = 0
@@ -170,8 +258,9 @@ def main():
         elif row[0] in known:
             note = "listed as a known survivor but now killed or proved"
         print(f"{row[0]}\t{row[1]}\t{row[7]}\t{outcome}\t{detail}\t{note}")
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     print(f"mutants: {len(rows)} run, {live} live, {listed} known survivors, "
-          f"{bad} not killed and not listed")
+          f"{bad} not killed and not listed, {(usage.ru_utime + usage.ru_stime) / 60:.1f} CPU-minutes")
     if every_unit and live < LIVE_ROWS:
         print(f"mutants: fewer than {LIVE_ROWS} live rows; run make mutants-draw and commit the table")
         bad += 1
