@@ -18,8 +18,8 @@ the testbench's cycle watchdog). A build error or the wall-clock limit is no
 kill. The run fails with fewer than LIVE_ROWS live rows, and the draw target
 then adds rows to the table.
 
-Every test first runs once on the unmutated tree, and its mutants run only if
-it passes there. Mutant builds compile their C++ without optimization, because
+Every test first runs once on the unmutated tree, unless make test has just
+run it, and its mutants run only if it passes there. Mutant builds compile their C++ without optimization, because
 each binary runs once, and go through ccache where it is installed, so that the
 objects a mutation leaves unchanged are not compiled again. A row listed in
 equivalent.tsv is proved instead of run: its module is elaborated from both
@@ -100,7 +100,11 @@ def run_test(tree, build, test, flags):
 
 
 class Unmutated:
-    """Result of each test on the unmutated tree, run once when first needed."""
+    """Result of each test on the unmutated tree, run once when first needed.
+
+    A result that make test left and that is newer than its sources is taken
+    as it stands.
+    """
 
     def __init__(self, tests, flags):
         self.flags = flags
@@ -110,7 +114,14 @@ class Unmutated:
     def result(self, test):
         with self.locks[test]:
             if test not in self.results:
-                self.results[test] = run_test(".", BASE, test, self.flags) or "no result"
+                current = Path("build/results") / f"{test}.result"
+                fresh = subprocess.run(["make", "-q", "--no-print-directory", str(current)],
+                                       stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
+                                       check=False).returncode == 0
+                if current.exists() and fresh:
+                    self.results[test] = f"{current.read_text().strip()} in make test"
+                else:
+                    self.results[test] = run_test(".", BASE, test, self.flags) or "no result"
             return self.results[test]
 
 
