@@ -18,13 +18,13 @@ the testbench's cycle watchdog). A build error or the wall-clock limit is no
 kill. The run fails with fewer than LIVE_ROWS live rows, and the draw target
 then adds rows to the table.
 
-Every test first runs once on the unmutated tree, unless make test has just
-run it, and its mutants run only if it passes there. Mutant builds compile their C++ without optimization, because
-each binary runs once, and go through ccache where it is installed, so that the
-objects a mutation leaves unchanged are not compiled again. A row listed in
-equivalent.tsv is proved instead of run: its module is elaborated from both
-trees, and the mutant is equivalent if the two netlists are the same or Yosys
-proves them equivalent.
+Every test first runs once on the unmutated tree, unless make test has just run
+it, and its mutants run only if it passes there. Mutant builds keep every C++
+file that Verilator writes as a compile unit of its own and go through ccache
+where it is installed, so that a mutant compiles only the few files its line
+changes. A row listed in equivalent.tsv is proved instead of run: its module is
+elaborated from both trees, and the mutant is equivalent if the two netlists
+are the same or Yosys proves them equivalent.
 """
 
 import os
@@ -91,7 +91,7 @@ def test_flags():
 def run_test(tree, build, test, flags):
     """Builds and runs one test in a tree, returns its result line."""
     subprocess.run(["make", "--no-print-directory", "JOBS=1", f"BUILD={build}",
-                    f"{test}_FLAGS={flags.get(test, '')} -CFLAGS -O0",
+                    f"{test}_FLAGS={flags.get(test, '')} --output-groups 0",
                     f"{build}/results/{test}.result"],
                    cwd=tree, env=build_env(), stdout=subprocess.DEVNULL,
                    stderr=subprocess.DEVNULL, check=False)
