@@ -21,18 +21,21 @@ module epm_pick_first #(
 
   // ---- Prefix OR ----
   // Kogge-Stone levels, so the depth is log2(N) without relying on the
-  // synthesis tool to rebalance a chain.
-  logic [N-1:0] prefix[LEVELS+1];
+  // synthesis tool to rebalance a chain. Each level is a signal of its own
+  // because simulators see an array written from itself as a loop.
+  for (genvar l = 0; l <= LEVELS; l++) begin : g_level
+    logic [N-1:0] prefix;
 
-  assign prefix[0] = i_req;
-
-  for (genvar l = 0; l < LEVELS; l++) begin : g_level
-    assign prefix[l+1] = prefix[l] | (prefix[l] << (1 << l));
+    if (l == 0) begin : g_first
+      assign prefix = i_req;
+    end else begin : g_next
+      assign prefix = g_level[l-1].prefix | (g_level[l-1].prefix << (1 << (l - 1)));
+    end
   end
 
   // ---- Grant ----
-  assign o_grant = i_req & ~(prefix[LEVELS] << 1);
-  assign o_valid = prefix[LEVELS][N-1];
+  assign o_grant = i_req & ~(g_level[LEVELS].prefix << 1);
+  assign o_valid = g_level[LEVELS].prefix[N-1];
 
   // ---- Index encode ----
   for (genvar b = 0; b < INDEX_W; b++) begin : g_index

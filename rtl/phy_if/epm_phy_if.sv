@@ -359,8 +359,10 @@ module epm_phy_if
   // tail of one burst from beat 0 and the head of the next up to beat 7.
   epm_beat_t  [BURST_BEATS-1:0] part_r;
   epm_beat_t  [BURST_BEATS-1:0] part_nxt;
+  epm_beat_t  [BURST_BEATS-1:0] part_tail;
   logic       [    COUNT_W-1:0] part_count_r;
   logic       [    COUNT_W-1:0] part_count_nxt;
+  logic       [    COUNT_W-1:0] part_count_tail;
   epm_burst_t                   burst_whole;
   logic                         head_allowed;
   logic       [  COUNT_W+1-1:0] head_from;
@@ -374,13 +376,16 @@ module epm_phy_if
   logic       [    COUNT_W-1:0] head_count;
 
   // Tail of the burst in progress
+  // The head merge below has a block of its own. The head pick depends on
+  // head_from, so one block for both would form a false loop that a simulator
+  // settles by iteration.
   always_comb begin
-    burst_complete = 1'b0;
-    head_allowed   = 1'b0;
-    head_from      = '0;
-    part_nxt       = part_r;
-    part_count_nxt = part_count_r;
-    burst_whole    = part_r;
+    burst_complete  = 1'b0;
+    head_allowed    = 1'b0;
+    head_from       = '0;
+    part_tail       = part_r;
+    part_count_tail = part_count_r;
+    burst_whole     = part_r;
 
     if (part_count_r == '0) begin
       head_allowed = 1'b1;
@@ -388,24 +393,29 @@ module epm_phy_if
       if (int'(part_count_r) < BURST_BEATS - BEATS_PER_CYCLE) begin
         for (int p = 0; p < BURST_BEATS; p++) begin
           if (p >= int'(part_count_r) && p < int'(part_count_r) + BEATS_PER_CYCLE) begin
-            part_nxt[p] = i_phy_rddata[3'(p-int'(part_count_r))];
+            part_tail[p] = i_phy_rddata[3'(p-int'(part_count_r))];
           end
         end
-        part_count_nxt = part_count_r + COUNT_W'(BEATS_PER_CYCLE);
+        part_count_tail = part_count_r + COUNT_W'(BEATS_PER_CYCLE);
       end else begin
         for (int p = 0; p < BURST_BEATS; p++) begin
           if (p >= int'(part_count_r)) begin
             burst_whole[p] = i_phy_rddata[3'(p-int'(part_count_r))];
           end
         end
-        burst_complete = 1'b1;
-        head_allowed   = 1'b1;
-        head_from      = (COUNT_W + 1)'(BURST_BEATS) - (COUNT_W + 1)'(part_count_r);
-        part_count_nxt = '0;
+        burst_complete  = 1'b1;
+        head_allowed    = 1'b1;
+        head_from       = (COUNT_W + 1)'(BURST_BEATS) - (COUNT_W + 1)'(part_count_r);
+        part_count_tail = '0;
       end
     end
+  end
 
-    // Head of a new burst
+  // Head of a new burst
+  always_comb begin
+    part_nxt       = part_tail;
+    part_count_nxt = part_count_tail;
+
     if (head_allowed && head_found) begin
       for (int p = 0; p < BEATS_PER_CYCLE; p++) begin
         if (p < int'(head_count)) begin
