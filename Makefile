@@ -11,17 +11,20 @@ YOSYS      ?= yosys
 JOBS       ?= $(shell nproc)
 TEST_LIMIT ?= 900
 
+# The C++ compiles of every build go through ccache where it is installed,
+# so the Verilator runtime is compiled once and unchanged files are reused.
+OBJCACHE   ?= $(if $(shell command -v ccache),ccache)
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export OBJCACHE CCACHE_DIR
+
+# Every test binary carries assertions and line and user coverage, so each
+# run of make test leaves the coverage data that make coverage merges.
+# COVERAGE=0 leaves the counters out, for runs that need no coverage data.
+COVERAGE   ?= 1
 VFLAGS     := --binary --timing --assert -Wall --x-initial unique -j $(JOBS) \
               -CFLAGS -O1 -Idv/tb rtl/lint/waivers.vlt
-
-# Coverage runs use builds of their own under $(BUILD)/coverage, with
-# assertions on. Sharing the test builds is not safe: the coverage counters
-# split blocks that Verilator would otherwise order as one, which raises
-# UNOPTFLAT and changes the settling of such loops (the datapath test fails
-# a one-hot assertion of epm_pick_first when built with coverage).
-COVER_FLAGS := --coverage-line --coverage-user -Wno-UNOPTFLAT
 ifeq ($(COVERAGE),1)
-VFLAGS     += $(COVER_FLAGS)
+VFLAGS     += --coverage-line --coverage-user
 endif
 BUILDS     := direct switched
 direct_TOP   := epm_direct_top
@@ -31,28 +34,33 @@ switched_TOP := epm_switched_top
 all: lint test elab
 
 # ---- Lint ----
+# One job per build and tool
+LINT_JOBS := $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
+
 lint:
-	@set -e; for b in $(BUILDS); do \
-	  top=$$( [ $$b = direct ] && echo $(direct_TOP) || echo $(switched_TOP) ); \
-	  echo "lint: verilator -Wall $$b"; \
-	  $(VERILATOR) --lint-only -Wall rtl/lint/waivers.vlt -f rtl/epm_$$b.f --top-module $$top; \
-	  echo "lint: slang $$b"; \
-	  $(SLANG) -q -f rtl/epm_$$b.f --top $$top; \
-	done
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(LINT_JOBS)
+
+lint-verilator-%:
+	@echo "lint: verilator -Wall $*"
+	@$(VERILATOR) --lint-only -Wall rtl/lint/waivers.vlt -f rtl/epm_$*.f --top-module $($*_TOP)
+
+lint-slang-%:
+	@echo "lint: slang $*"
+	@$(SLANG) -q -f rtl/epm_$*.f --top $($*_TOP)
 
 # ---- Elaboration ----
 ELAB_CHECK := hierarchy -check -top TOP; proc; opt_clean; check -assert; \
               select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
 
 elab:
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix elab-,$(BUILDS))
+
+elab-%:
 	@mkdir -p $(BUILD)/elab
-	@set -e; for b in $(BUILDS); do \
-	  top=$$( [ $$b = direct ] && echo $(direct_TOP) || echo $(switched_TOP) ); \
-	  echo "elab: yosys $$b"; \
-	  $(YOSYS) -q -l $(BUILD)/elab/$$b.log \
-	    -p "read_slang -f rtl/epm_$$b.f --top $$top; $(subst TOP,$$top,$(ELAB_CHECK))" \
-	    > /dev/null || { echo "elab: $$b failed, see $(BUILD)/elab/$$b.log"; exit 1; }; \
-	done
+	@echo "elab: yosys $*"
+	@$(YOSYS) -q -l $(BUILD)/elab/$*.log \
+	  -p "read_slang -f rtl/epm_$*.f --top $($*_TOP); $(subst TOP,$($*_TOP),$(ELAB_CHECK))" \
+	  > /dev/null || { echo "elab: $* failed, see $(BUILD)/elab/$*.log"; exit 1; }
 
 # ---- Tests ----
 TB_UTIL    := dv/common/epm_tb_util_pkg.sv
@@ -72,55 +80,69 @@ switched_SRCS += $(DV_BIND)
 UNIT_RESULTS := $(patsubst %,$(RESULTS)/%.result,$(UNIT_TESTS))
 TOP_RESULTS  := $(patsubst %,$(RESULTS)/%.result,$(TOP_TESTS))
 
-define unit_rule
-$(RESULTS)/$(1).result: $$($(1)_SRCS) rtl/lint/waivers.vlt
-	@mkdir -p $(RESULTS) $(BUILD)/unit
-	@RESULTS=$(RESULTS) dv/run_test.sh $(1) "$$($(1)_XFAIL)" $(TEST_LIMIT) \
-	  "$(VERILATOR) $(VFLAGS) $$($(1)_FLAGS) --top-module $$($(1)_TOP) -Mdir $(BUILD)/unit/$(1) $$($(1)_SRCS)" \
-	  "$(BUILD)/unit/$(1)/V$$($(1)_TOP) $$($(1)_ARGS) $(if $(COVERAGE),+verilator+coverage+file+$(RESULTS)/$(1).dat)"
-endef
-$(foreach t,$(UNIT_TESTS),$(eval $(call unit_rule,$(t))))
+# Unit tests with the same top, flags and sources share the binary of the
+# first of them.
+unit_key   = $(strip $($(1)_TOP) | $($(1)_FLAGS) | $($(1)_SRCS))
+same_text  = $(and $(findstring <$(1)>,<$(2)>),$(findstring <$(2)>,<$(1)>))
+unit_build = $(firstword $(foreach u,$(UNIT_TESTS),$(if $(call same_text,$(call unit_key,$(u)),$(call unit_key,$(1))),$(u))))
+unit_bin   = $(BUILD)/unit/$(1)/V$($(1)_TOP)
+$(foreach t,$(UNIT_TESTS),$(eval $(t)_UNIT_BUILD := $(call unit_build,$(t))))
+UNIT_BUILDS := $(sort $(foreach t,$(UNIT_TESTS),$($(t)_UNIT_BUILD)))
 
 # A failed build removes the old binary, so that its tests fail instead of
-# running a model of older sources.
+# running a model of older sources. A build that changes nothing leaves the
+# binary's date, so the binary is touched.
+define build_recipe
+	@mkdir -p $(dir $(2))
+	@TIMEFORMAT='build CPU: %U s user, %S s system'; \
+	{ time $(VERILATOR) $(VFLAGS) $(3) --top-module $(4) -Mdir $(dir $(2)) $(5); } \
+	  > $(1).build.log 2>&1 && touch $(2) || \
+	  { echo "build: $(notdir $(1)) failed, see $(1).build.log"; rm -f $(2); }
+endef
+
+define unit_build_rule
+$(call unit_bin,$(1)): $$($(1)_SRCS) rtl/lint/waivers.vlt
+	$(call build_recipe,$(BUILD)/unit/$(1),$(call unit_bin,$(1)),$$($(1)_FLAGS),$$($(1)_TOP),$$($(1)_SRCS))
+endef
+$(foreach b,$(UNIT_BUILDS),$(eval $(call unit_build_rule,$(b))))
+
+# Top-level builds run one at a time, each on every job, to bound memory
+TOP_BEFORE :=
 define build_rule
-$(BUILD)/top/$(1)/V$$($(1)_TB): $$($(1)_SRCS) rtl/lint/waivers.vlt
-	@mkdir -p $(BUILD)/top
+$(BUILD)/top/$(1)/V$$($(1)_TB): $$($(1)_SRCS) rtl/lint/waivers.vlt | $(TOP_BEFORE)
 	@echo "build: $(1)"
-	@$(VERILATOR) $(VFLAGS) $$($(1)_FLAGS) --top-module $$($(1)_TB) -Mdir $(BUILD)/top/$(1) \
-	  $$($(1)_SRCS) > $(BUILD)/top/$(1).build.log 2>&1 || \
-	  { echo "build: $(1) failed, see $(BUILD)/top/$(1).build.log"; rm -f $$@; }
+	$(call build_recipe,$(BUILD)/top/$(1),$(BUILD)/top/$(1)/V$($(1)_TB),$$($(1)_FLAGS),$$($(1)_TB),$$($(1)_SRCS))
+TOP_BEFORE := $(BUILD)/top/$(1)/V$($(1)_TB)
 endef
 $(foreach b,$(TOP_BUILDS),$(eval $(call build_rule,$(b))))
 
-define top_rule
-$(RESULTS)/$(1).result: $(BUILD)/top/$$($(1)_BUILD)/V$$($$($(1)_BUILD)_TB)
-	@mkdir -p $(RESULTS)
-	@RESULTS=$(RESULTS) dv/run_test.sh $(1) "$$($(1)_XFAIL)" $(TEST_LIMIT) "" \
-	  "$(BUILD)/top/$$($(1)_BUILD)/V$$($$($(1)_BUILD)_TB) $$($(1)_ARGS) \
-	  $(if $(COVERAGE),+verilator+coverage+file+$(RESULTS)/$(1).dat)"
+# Each run writes its result, its log and its coverage data
+define run_rule
+$(RESULTS)/$(1).result: $(2)
+	@RESULTS=$(RESULTS) dv/run_test.sh $(1) "$$($(1)_XFAIL)" $(TEST_LIMIT) $(3).build.log \
+	  "$(2) $$($(1)_ARGS) +verilator+coverage+file+$(RESULTS)/$(1).dat"
 endef
-$(foreach t,$(TOP_TESTS),$(eval $(call top_rule,$(t))))
+$(foreach t,$(UNIT_TESTS),$(eval $(call run_rule,$(t),$(call unit_bin,$($(t)_UNIT_BUILD)),$(BUILD)/unit/$($(t)_UNIT_BUILD))))
+$(foreach t,$(TOP_TESTS),$(eval $(call run_rule,$(t),$(BUILD)/top/$($(t)_BUILD)/V$($($(t)_BUILD)_TB),$(BUILD)/top/$($(t)_BUILD))))
 
 unit: $(UNIT_RESULTS)
 top: $(TOP_RESULTS)
 
 test:
 	@rm -rf $(RESULTS)
-	@$(MAKE) --no-print-directory -k -j $(JOBS) unit top || true
+	@$(MAKE) --no-print-directory -k -j $(JOBS) top unit || true
 	@dv/summary.sh $(RESULTS) $(UNIT_TESTS) $(TOP_TESTS)
 
 # ---- Coverage ----
-# Reruns every test on coverage builds, lists the runs that failed there, and
-# merges their data
-COVER_BUILD := $(BUILD)/coverage
-
+# Merges the coverage data of the test runs. Tests without a current result
+# run first, and a run that ended without data is listed.
 coverage:
-	@rm -rf $(COVER_BUILD)/results
-	@$(MAKE) --no-print-directory -k -j $(JOBS) COVERAGE=1 BUILD=$(COVER_BUILD) unit top || true
-	@dv/summary.sh $(COVER_BUILD)/results $(UNIT_TESTS) $(TOP_TESTS) | sed 's/^/coverage run: /' || true
-	@verilator_coverage --write $(COVER_BUILD)/merged.dat $(COVER_BUILD)/results/*.dat
-	@python3 dv/coverage/report.py $(COVER_BUILD)/merged.dat dv/coverage/exclusions.tsv \
+	@$(MAKE) --no-print-directory -k -j $(JOBS) top unit || true
+	@for t in $(UNIT_TESTS) $(TOP_TESTS); do \
+	  [ -s $(RESULTS)/$$t.dat ] || echo "coverage: no data from $$t"; \
+	done
+	@verilator_coverage --write $(BUILD)/coverage.dat $(RESULTS)/*.dat
+	@python3 dv/coverage/report.py $(BUILD)/coverage.dat dv/coverage/exclusions.tsv \
 	  doc/test_plan.rst
 
 # ---- Formal ----

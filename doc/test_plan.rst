@@ -1,3 +1,7 @@
+.. ============================================================================
+.. test_plan.rst  Cover points, code coverage and formal proofs
+.. ============================================================================
+
 ==========================
 Estepona-PMC Test Plan
 ==========================
@@ -77,7 +81,36 @@ Note that ``c_ref_lat_wait`` is hit by a same-bank refresh request while any
 latency-class read of the subchannel waits, which is wider than a wait on the
 refreshed bank alone.
 
-2. Formal properties
+2. Code coverage
+================
+
+Every test binary of ``make test`` is built with assertions on and with
+Verilator line and user coverage, and every run writes its coverage data
+next to its result. ``make coverage`` first runs the tests that have no
+current result, then merges the data of all runs. Lines and branches count
+only in ``rtl/``, and a source position counts as covered when any instance
+hit it in any run. The target fails when either figure is under 90%, when a
+cover point of section 1 was not hit, or when an exclusion matches no
+coverage point.
+
+A coverage point may be excluded only for one of the reasons in the
+following table. A feature that lacks a test is never a reason. Each
+exclusion is a row of ``dv/coverage/exclusions.tsv`` with its file, line,
+kind and reason.
+
+==============================  ================================================
+Reason                          Applies to
+==============================  ================================================
+assertion support               logic under ``ifndef SYNTHESIS`` that only
+                                feeds assertions
+unreachable default             a ``default`` or final ``else`` of a fully
+                                decoded selection, where an assertion covers
+                                the case
+parameter not built             a branch on a parameter value that neither
+                                shipped build uses
+==============================  ================================================
+
+3. Formal properties
 ====================
 
 Each property below is proved by SymbiYosys (``make formal``) on a harness

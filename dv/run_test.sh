@@ -1,14 +1,15 @@
 #!/usr/bin/env bash
 # ============================================================================
-# run_test.sh  Build and run one test, write its result
+# run_test.sh  Run one built test, write its result
 # ============================================================================
-# Usage: run_test.sh NAME XFAIL LIMIT_SECONDS BUILD_COMMAND RUN_COMMAND
+# Usage: run_test.sh NAME XFAIL LIMIT_SECONDS BUILD_LOG RUN_COMMAND
 set -u
-name=$1 xfail=$2 limit=$3 build_cmd=$4 run_cmd=$5
+name=$1 xfail=$2 limit=$3 build_log=$4 run_cmd=$5
 results=${RESULTS:-build/results}
 log=$results/$name.log
 result=$results/$name.result
 mkdir -p "$results"
+rm -f "$result" "$results/$name.dat"
 
 verdict() {
   local outcome=$1 detail=$2
@@ -19,25 +20,29 @@ verdict() {
   printf '%-6s %s %s\n' "$outcome" "$name" "$detail"
 }
 
-if [ -n "$build_cmd" ]; then
-  if ! $build_cmd > "$results/$name.build.log" 2>&1; then
-    verdict FAIL "(build failed, see $results/$name.build.log)"
-    exit 0
-  fi
+binary=${run_cmd%% *}
+if [ ! -x "$binary" ]; then
+  verdict FAIL "(build failed, see $build_log)"
+  exit 0
 fi
 
+# The CPU time is that of the run and every process it started
 start=$(date +%s)
-timeout "$limit" $run_cmd > "$log" 2>&1
+TIMEFORMAT='%U %S'
+{ time timeout "$limit" $run_cmd > "$log" 2>&1; } 2> "$results/$name.cpu"
 status=$?
 seconds=$(( $(date +%s) - start ))
+cpu=$(awk '{ printf "%.0f", $1 + $2 }' "$results/$name.cpu")
+rm -f "$results/$name.cpu"
+timing="${seconds}s, ${cpu} CPU-s"
 
 if [ $status -eq 124 ]; then
   verdict FAIL "(wall-clock limit of ${limit}s reached)"
 elif [ $status -ne 0 ]; then
-  verdict FAIL "(exit $status, see $log)"
+  verdict FAIL "(exit $status after $timing, see $log)"
 elif ! grep -q '^TEST PASSED' "$log"; then
-  verdict FAIL "(no TEST PASSED line, see $log)"
+  verdict FAIL "(no TEST PASSED line after $timing, see $log)"
 else
-  verdict PASS "(${seconds}s)"
+  verdict PASS "($timing)"
 fi
 exit 0
