@@ -4,6 +4,7 @@
 
 module tb_epm_addr_decode;
   import epm_pkg::*;
+  import epm_tb_util_pkg::watchdog;
 
   localparam int CYCLES = 200000;
   localparam int RESET_AT = 60000;
@@ -467,10 +468,7 @@ module tb_epm_addr_decode;
   endfunction
 
   // ---- Watchdog ----
-  initial begin
-    #(WATCHDOG);
-    $fatal(1, "watchdog: test did not finish");
-  end
+  initial watchdog("tb_epm_addr_decode", WATCHDOG);
 
   // ---- Main sequence ----
   initial begin

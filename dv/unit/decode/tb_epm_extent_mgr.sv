@@ -4,6 +4,7 @@
 
 module tb_epm_extent_mgr
   import epm_pkg::*;
+  import epm_tb_util_pkg::watchdog;
 #(
     parameter int CLEAR_REGIONS = REGIONS,
     parameter int RANDOM_CYCLES = 250000
@@ -142,7 +143,12 @@ module tb_epm_extent_mgr
   endclass
   /* verilator lint_on DECLFILENAME */
 
-  tenure_c tenure[int];
+  tenure_c                   tenure            [int];
+
+  // Inputs of the last extent table comparison, none before the first
+  epm_extent_t [EXTENTS-1:0] checked_extents;
+  epm_extent_t               checked_model     [EXTENTS];
+  int                        checked_skip = -2;
 
   // Zero writes taken by the pretend QoS unit, admitted in order
   typedef struct {
@@ -394,6 +400,7 @@ module tb_epm_extent_mgr
   task automatic observe();
     epm_clear_map_t want_map;
     bit             done_matched;
+    int             skip_extent;
 
     // Region completions of the last admission
     due_now = due_next;
@@ -436,21 +443,30 @@ module tb_epm_extent_mgr
     end
 
     // Extent table
-    foreach (model[e]) begin
-      if (cmd_busy_tb && e == int'(cmd_tb.extent)) continue;
-      if (!entry_equal(extents[e], model[e]))
-        fail($sformatf(
-             "extent %0d: state %0d owner %0d dirty %0d, model %0d %0d %0d",
-             e,
-             extents[e].state,
-             extents[e].owner,
-             extents[e].dirty,
-             model[e].state,
-             model[e].owner,
-             model[e].dirty
-             ));
-      if (extents[e].state == EXT_FREE && !extents[e].dirty)
-        fail($sformatf("extent %0d free and clean", e));
+    // The comparison depends only on the table, the model and the command in
+    // flight, so it is repeated only when one of them changed. This halves the
+    // run time of the full-size clear and gives the same verdict.
+    skip_extent = cmd_busy_tb ? int'(cmd_tb.extent) : -1;
+    if (extents !== checked_extents || model != checked_model || skip_extent != checked_skip) begin
+      foreach (model[e]) begin
+        if (e == skip_extent) continue;
+        if (!entry_equal(extents[e], model[e]))
+          fail($sformatf(
+               "extent %0d: state %0d owner %0d dirty %0d, model %0d %0d %0d",
+               e,
+               extents[e].state,
+               extents[e].owner,
+               extents[e].dirty,
+               model[e].state,
+               model[e].owner,
+               model[e].dirty
+               ));
+        if (extents[e].state == EXT_FREE && !extents[e].dirty)
+          fail($sformatf("extent %0d free and clean", e));
+      end
+      checked_extents = extents;
+      checked_model   = model;
+      checked_skip    = skip_extent;
     end
 
     // Slots and maps
@@ -861,10 +877,7 @@ module tb_epm_extent_mgr
   endtask
 
   // ---- Watchdog ----
-  initial begin
-    #(10 * WATCHDOG_CYCLES);
-    $fatal(1, "watchdog: test did not finish");
-  end
+  initial watchdog("tb_epm_extent_mgr", 10 * WATCHDOG_CYCLES);
 
   // ---- Sequence ----
   initial begin

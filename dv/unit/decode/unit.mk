@@ -5,12 +5,12 @@
 UNIT_TESTS += decode
 decode_TOP  := tb_epm_addr_decode
 decode_SRCS := rtl/pkg/epm_pkg.sv rtl/common/epm_pick_first.sv rtl/decode/epm_decode_pkg.sv \
-               rtl/decode/epm_dram_map.sv rtl/decode/epm_addr_decode.sv \
+               rtl/decode/epm_dram_map.sv rtl/decode/epm_addr_decode.sv $(TB_UTIL) \
                dv/unit/decode/tb_epm_addr_decode.sv
 
 DECODE_EXTENT_SRCS := rtl/pkg/epm_pkg.sv rtl/common/epm_fifo.sv rtl/common/epm_pick_first.sv \
                       rtl/decode/epm_decode_pkg.sv rtl/decode/epm_dram_map.sv \
-                      rtl/decode/epm_clear_engine.sv rtl/decode/epm_extent_mgr.sv \
+                      rtl/decode/epm_clear_engine.sv rtl/decode/epm_extent_mgr.sv $(TB_UTIL) \
                       dv/unit/decode/tb_epm_extent_mgr.sv
 
 # Commands, drains, demands and resets, with six regions per extent so that
