@@ -9,6 +9,8 @@ module tb_epm_datapath;
 
   import epm_pkg::*;
   import epm_ddr5_ref_cfg::*;
+  import epm_tb_util_pkg::epm_rng;
+  import epm_tb_util_pkg::watchdog;
 
   // ==========================================================================
   // Settings
@@ -38,36 +40,6 @@ module tb_epm_datapath;
   localparam int READ_DRAM = 0;
   localparam int READ_COPY = 1;
   localparam int READ_ZERO = 2;
-
-  // ==========================================================================
-  // Random source
-  // ==========================================================================
-
-  // The class is local to this testbench, not a file of its own.
-  // verilator lint_off DECLFILENAME
-  class tb_rng;
-    local int unsigned state;
-
-    function new(int unsigned seed);
-      state = (seed == 0) ? 32'd1 : seed;
-    endfunction
-
-    function int unsigned next();
-      state ^= state << 13;
-      state ^= state >> 17;
-      state ^= state << 5;
-      return state;
-    endfunction
-
-    function int unsigned below(int unsigned limit);
-      return next() % limit;
-    endfunction
-
-    function bit chance(int unsigned percent);
-      return below(100) < percent;
-    endfunction
-  endclass
-  // verilator lint_on DECLFILENAME
 
   // ==========================================================================
   // Reference SEC-DED
@@ -132,10 +104,7 @@ module tb_epm_datapath;
   initial clk = 1'b0;
   always #HALF_PERIOD clk = ~clk;
 
-  initial begin
-    #(64'(CYCLE_LIMIT) * 2 * HALF_PERIOD);
-    $fatal(1, "tb_epm_datapath: watchdog expired after %0d cycles", CYCLE_LIMIT);
-  end
+  initial watchdog("tb_epm_datapath", 64'(CYCLE_LIMIT) * 2 * HALF_PERIOD);
 
   epm_timing_t                            timing;
   epm_refresh_cfg_t                       refresh_cfg;
@@ -264,7 +233,7 @@ module tb_epm_datapath;
     logic [7:0]     syndrome;
   } exp_report_t;
 
-  tb_rng  rng;
+  epm_rng rng;
   longint cyc;
   longint posedges;
 

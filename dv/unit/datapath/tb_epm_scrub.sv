@@ -5,6 +5,8 @@
 module tb_epm_scrub;
 
   import epm_pkg::*;
+  import epm_tb_util_pkg::epm_rng;
+  import epm_tb_util_pkg::watchdog;
 
   // Integer indices and whole reports are passed where only some bits matter
   /* verilator lint_off UNUSEDSIGNAL */
@@ -29,35 +31,6 @@ module tb_epm_scrub;
   localparam int LINE_W = 31;
 
   // ==========================================================================
-  // Random source
-  // ==========================================================================
-
-  // verilator lint_off DECLFILENAME
-  class tb_rng;
-    local int unsigned state;
-
-    function new(int unsigned seed);
-      state = (seed == 0) ? 32'd1 : seed;
-    endfunction
-
-    function int unsigned next();
-      state ^= state << 13;
-      state ^= state >> 17;
-      state ^= state << 5;
-      return state;
-    endfunction
-
-    function int unsigned below(int unsigned limit);
-      return next() % limit;
-    endfunction
-
-    function bit chance(int unsigned percent);
-      return below(100) < percent;
-    endfunction
-  endclass
-  // verilator lint_on DECLFILENAME
-
-  // ==========================================================================
   // Clock, watchdog and DUT
   // ==========================================================================
 
@@ -67,10 +40,7 @@ module tb_epm_scrub;
   initial clk = 1'b0;
   always #HALF_PERIOD clk = ~clk;
 
-  initial begin
-    #(64'(CYCLE_LIMIT) * 2 * HALF_PERIOD);
-    $fatal(1, "tb_epm_scrub: watchdog expired after %0d cycles", CYCLE_LIMIT);
-  end
+  initial watchdog("tb_epm_scrub", 64'(CYCLE_LIMIT) * 2 * HALF_PERIOD);
 
   epm_scrub_cfg_t                    cfg;
   epm_extent_id_t                    query_extent;
@@ -188,7 +158,7 @@ module tb_epm_scrub;
   // Models
   // ==========================================================================
 
-  tb_rng  rng;
+  epm_rng rng;
   longint cyc;
   longint posedges;
 

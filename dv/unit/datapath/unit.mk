@@ -11,9 +11,10 @@ DATAPATH_RTL := rtl/pkg/epm_pkg.sv rtl/common/epm_fifo.sv rtl/common/epm_pick_fi
 UNIT_TESTS += datapath
 datapath_TOP   := tb_epm_datapath
 datapath_SRCS  := $(DATAPATH_RTL) dv/ddr5/epm_ddr5_ref_cfg.sv dv/ddr5/epm_ddr5_model.sv \
-                 dv/unit/datapath/tb_epm_datapath.sv
+                 $(TB_UTIL) dv/unit/datapath/tb_epm_datapath.sv
 
 UNIT_TESTS += scrub
 scrub_TOP   := tb_epm_scrub
 scrub_SRCS  := rtl/pkg/epm_pkg.sv rtl/decode/epm_decode_pkg.sv rtl/common/epm_pick_first.sv \
-              rtl/decode/epm_dram_map.sv rtl/scrub/epm_scrub.sv dv/unit/datapath/tb_epm_scrub.sv
+              rtl/decode/epm_dram_map.sv rtl/scrub/epm_scrub.sv $(TB_UTIL) \
+              dv/unit/datapath/tb_epm_scrub.sv

@@ -4,6 +4,7 @@
 
 module tb_epm_host_port
   import epm_pkg::*;
+  import epm_tb_util_pkg::epm_rng;
 #(
     parameter bit SWITCHED = 1'b0
 );
@@ -29,38 +30,11 @@ module tb_epm_host_port
   localparam int KIND_ADM_ACCESS = 1;
   localparam int KIND_LINE = 2;
 
-  // ---- Random source ----
-  // The class is local to this testbench, not a file of its own.
-  // verilator lint_off DECLFILENAME
-  class tb_rng;
-    local int unsigned state;
-
-    function new(int unsigned seed);
-      state = (seed == 0) ? 32'd1 : seed;
-    endfunction
-
-    function int unsigned next();
-      state ^= state << 13;
-      state ^= state >> 17;
-      state ^= state << 5;
-      return state;
-    endfunction
-
-    function int unsigned below(int unsigned limit);
-      return next() % limit;
-    endfunction
-
-    function bit chance(int unsigned percent);
-      return below(100) < percent;
-    endfunction
-  endclass
-  // verilator lint_on DECLFILENAME
-
   // The seed comes from +seed=N, so a new seed needs no rebuild
-  int    seed = 7;
-  tb_rng host_rng;
-  tb_rng core_rng;
-  tb_rng ctrl_rng;
+  int     seed = 7;
+  epm_rng host_rng;
+  epm_rng core_rng;
+  epm_rng ctrl_rng;
 
   initial begin
     void'($value$plusargs("seed=%d", seed));

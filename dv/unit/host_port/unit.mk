@@ -7,7 +7,7 @@ HOST_PORT_SRCS := rtl/pkg/epm_pkg.sv rtl/common/epm_sync.sv rtl/common/epm_cdc_f
                   rtl/host_port/epm_host_ingress.sv rtl/host_port/epm_host_credit.sv \
                   rtl/host_port/epm_host_tags.sv rtl/host_port/epm_host_rsp_buf.sv \
                   rtl/host_port/epm_host_rsp_lane.sv rtl/host_port/epm_host_port.sv \
-                  dv/unit/host_port/tb_epm_host_port.sv
+                  $(TB_UTIL) dv/unit/host_port/tb_epm_host_port.sv
 
 UNIT_TESTS += host_port_direct
 host_port_direct_TOP   := tb_epm_host_port
