@@ -21,8 +21,11 @@ export OBJCACHE CCACHE_DIR
 # run of make test leaves the coverage data that make coverage merges.
 # COVERAGE=0 leaves the counters out, for runs that need no coverage data.
 COVERAGE   ?= 1
+# Code that runs once is compiled without optimization. With coverage its
+# files hold every point's registration, and the top-level builds spent most
+# of their time optimizing them.
 VFLAGS     := --binary --timing --assert -Wall --x-initial unique -j $(JOBS) \
-              -CFLAGS -O1 -Idv/tb rtl/lint/waivers.vlt
+              -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -Idv/tb rtl/lint/waivers.vlt
 ifeq ($(COVERAGE),1)
 VFLAGS     += --coverage-line --coverage-user
 endif
