@@ -170,7 +170,7 @@ formal:
 MUTANT_UNITS ?= common regs decode qos tracker datapath sched host_port
 
 mutants:
-	@MUTANT_JOBS=$(JOBS) python3 dv/mutants/run.py $(MUTANT_UNITS)
+	@COVERAGE=0 MUTANT_JOBS=$(JOBS) python3 dv/mutants/run.py $(MUTANT_UNITS)
 
 # Adds rows until the table holds MUTANT_ROWS live ones. The table is then
 # committed before the next run.
