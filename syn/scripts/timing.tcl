@@ -110,6 +110,14 @@ proc group_of {path_end} {
   return "${from}2${to}"
 }
 
+proc type_filter {group} {
+  set from [expr {[string match in* $group] ? [list -from [all_inputs -no_clocks]] \
+                    : [list -from [all_registers -clock_pins]]}]
+  set to [expr {[string match *out $group] ? [list -to [all_outputs]] \
+                  : [list -to [all_registers -data_pins]]}]
+  return [concat $from $to]
+}
+
 # ---- Worst slack per clock and path type ----
 # Setup at WC and hold at BC. A type that has no path among the worst
 # $searched endpoints of its clock is reported as such, never as met.
@@ -145,8 +153,24 @@ foreach {check corner delay} {setup WC max hold BC min} {
         puts $out [format "%-24s %-12s %-8s %8s ps  %s" "$check $corner" $clock_name $group \
           $slack $verdict]
       } elseif {[dict exists $counts $clock_name] && [dict get $counts $clock_name] >= $searched} {
-        puts $out [format "%-24s %-12s %-8s %s" "$check $corner" $clock_name $group \
-          "not among the worst $searched endpoints"]
+        # Not among the worst endpoints, so searched again for this type alone
+        set typed [find_timing_paths -path_delay $delay -corner $corner {*}[type_filter $group] \
+                     -group_path_count $searched -endpoint_path_count 1 -sort_by_slack]
+        set slack ""
+        foreach path_end $typed {
+          if {[clock_name $path_end] eq $clock_name} {
+            set slack [ps [sta::PathEnd_slack $path_end]]
+            break
+          }
+        }
+        if {$slack eq ""} {
+          puts $out [format "%-24s %-12s %-8s %s" "$check $corner" $clock_name $group \
+            "no constrained path"]
+        } else {
+          set verdict [expr {$slack < 0 ? "VIOLATED" : "met"}]
+          puts $out [format "%-24s %-12s %-8s %8s ps  %s" "$check $corner" $clock_name $group \
+            $slack $verdict]
+        }
       } else {
         puts $out [format "%-24s %-12s %-8s %s" "$check $corner" $clock_name $group \
           "no constrained path"]
