@@ -65,6 +65,13 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE    :=
 
+# The extent manager and the tracker flatten to over 100,000 gates, on which
+# ABC's speed script ran past 40 minutes on a shared 8-core machine. They are
+# mapped with the area script, and their slack is that of an area-mapped
+# netlist.
+ABC_AREA_UNITS    := extent_mgr tracker
+export ABC_AREA    = $(if $(filter $(EPM_UNIT),$(ABC_AREA_UNITS)),1,0)
+
 # The host-port clock-crossing FIFOs keep eight messages of up to 569 bits in
 # flops, because the reading side takes data straight from flops written in
 # the other clock domain. The flow counts them as memories, so its limit is
