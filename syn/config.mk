@@ -65,11 +65,11 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE    :=
 
-# The extent manager and the tracker flatten to over 100,000 gates, on which
-# ABC's speed script ran past 40 minutes on a shared 8-core machine. They are
-# mapped with the area script, and their slack is that of an area-mapped
-# netlist.
-ABC_AREA_UNITS    := extent_mgr tracker
+# ABC's speed script ran past 40 minutes on the extent manager (128,000
+# gates) and the host port (54,000 gates) on a shared 8-core machine. These
+# units and the tracker are mapped with the area script, and their slack is
+# that of an area-mapped netlist.
+ABC_AREA_UNITS    := extent_mgr tracker host_port
 export ABC_AREA    = $(if $(filter $(EPM_UNIT),$(ABC_AREA_UNITS)),1,0)
 
 # The host-port clock-crossing FIFOs keep eight messages of up to 569 bits in
