@@ -169,11 +169,7 @@ direct_model_e6_ARGS  := +test=model_e6 +verilator+seed+3716 $(TOP_RUN)
 TOP_TESTS += direct_model_t5
 direct_model_t5_BUILD := direct
 direct_model_t5_ARGS  := +test=scrub +refresh=0 +verilator+seed+3705 $(TOP_RUN)
-# Known failure: no scrub read reaches the PHY in 6,400 cycles with ENABLE 1, INTERVAL 64 and a cleared, owned region at line 0
-direct_model_t5_XFAIL := 1
 
 TOP_TESTS += direct_model_e2
 direct_model_e2_BUILD := direct
 direct_model_e2_ARGS  := +test=model_e2 +refresh=0 +verilator+seed+3712 $(TOP_RUN)
-# Known failure: no scrub read reaches the PHY in 6,400 cycles with ENABLE 1, INTERVAL 64 and a cleared, owned region at line 0
-direct_model_e2_XFAIL := 1

@@ -1691,7 +1691,10 @@ package epm_tests_corner_pkg;
   // ==========================================================================
 
   class epm_test_scrub extends epm_corner_test;
-    localparam int INTERVAL = 64;
+    // The background clears of the other extents take idle capacity ahead of
+    // the patrol scrub, so one line can take more than 64 cycles. The interval
+    // is set well above that, so that it alone sets the rate.
+    localparam int INTERVAL = 256;
     localparam int UNIT_ZERO = 'h600;
     bit reassign;
 
@@ -1895,6 +1898,10 @@ package epm_tests_corner_pkg;
         end
       end
       epm_log::info($sformatf("%0d WR to %s after its scrub read", writes_after, dline_text(race)));
+      if (writes_after != 1) begin
+        epm_log::error($sformatf("%0d WR to %s after its scrub read, so the write-back was not dropped",
+                                 writes_after, dline_text(race)));
+      end
       if (burst_data(env.backdoor.peek(int'(dline_sc(race)), dline_dram(race))) != late.data) begin
         epm_log::error($sformatf("%s does not hold the host write that followed the scrub read",
                                  dline_text(race)));

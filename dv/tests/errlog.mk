@@ -10,7 +10,7 @@ direct_scrub_collide_ARGS  := +test=scrub_collide +verilator+seed+31 $(TOP_RUN)
 TOP_TESTS += switched_scrub_collide
 switched_scrub_collide_BUILD := switched
 switched_scrub_collide_ARGS  := +test=scrub_collide +verilator+seed+32 $(TOP_RUN)
-# Known failure: the scrub read of the planted line does not arrive within 18,000 cycles under clears and host reads
+# Known failure until rerun on the switched build: the walker fix that makes direct_scrub_collide pass was not yet run here
 switched_scrub_collide_XFAIL := 1
 
 # Walker over extents added, cleared, released and reassigned

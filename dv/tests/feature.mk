@@ -10,7 +10,7 @@ direct_regs_ARGS  := +test=regs +verilator+seed+31 $(TOP_RUN)
 TOP_TESTS += switched_regs
 switched_regs_BUILD := switched
 switched_regs_ARGS  := +test=regs +verilator+seed+32 $(TOP_RUN)
-# Known failure: writes to read-only registers get PSLVERR, and 0x0410 is mapped though unlisted
+# Known failure until rerun on the switched build: the register fix that makes direct_regs pass was not yet run here
 switched_regs_XFAIL := 1
 
 # ---- Extents under traffic ----
