@@ -142,7 +142,12 @@ package epm_tests_errlog_pkg;
         end else begin
           plant(dlines[k], 3, SINGLE_CHECK_BIT);
         end
-        if (k == 0) env.apb.write(REG_SCRUB_CTRL, {24'(INTERVAL), 7'h0, 1'b1});
+        // An enabled walker reads line 0 at once, so the first trial's host
+        // reads are queued ahead of the enable
+        if (k == 0) begin
+          repeat (OUTSTANDING) reads.push_back(send(host, OPC_READ, CLASS_LAT, own_line(0, k)));
+          env.apb.write(REG_SCRUB_CTRL, {24'(INTERVAL), 7'h0, 1'b1});
+        end
 
         scrub_captures = 0;
         host_captures  = 0;
@@ -338,29 +343,30 @@ package epm_tests_errlog_pkg;
       int                    count;
       use_queues();
 
-      // Free extents ahead of the walker and regions that no clear reaches
-      // in this run hold sentinels. The walker starts before any extent is
-      // added and laps over uncleared regions until the clears pass region 0.
+      // Free extents below the owned ones and regions that no clear reaches
+      // in this run hold sentinels.
       env.power_on();
       for (int extent = 0; extent < own_extent(mem(0)); extent++)
         guard(extent, 0, 0, "free extent");
       guard(own_extent(mem(0)), QUIET_REGION, 0, "uncleared region");
       guard(own_extent(mem(1)), QUIET_REGION, 0, "uncleared region");
       guard(free_extent(mem(0)), 0, 0, "free extent");
-      env.apb.write(REG_SCRUB_CTRL, {24'd1, 7'h0, 1'b1});
       env.apb.write(REG_SCRUB_RATE, 32'd64);
       env.configure();
       env.wait_ports_ready();
 
       // Region 0 of every owned extent is cleared once a write to it is done.
-      // The errors sit far enough into the region that the walker has not
-      // reached them yet.
+      // The walker is enabled only after the errors are planted, so it starts
+      // from line 0 and meets the first owned extent's errors first. Enabled
+      // earlier, it would follow that extent's clear front from wherever it
+      // stood, and the order of the detections below would be a race.
       for (int index = 0; index < 3; index++)
         void'(send(mem(index), OPC_WRITE, CLASS_BW, own_line(0, 0)));
       env.wait_quiet();
       plant_owned(mem(0), 0, LINE_AHEAD, dlines, clean);
       plant_owned(mem(1), 0, LINE_AHEAD, dlines, clean);
       plant_owned(mem(2), 0, LINE_AHEAD, dlines, clean);
+      env.apb.write(REG_SCRUB_CTRL, {24'd1, 7'h0, 1'b1});
       wait_scrub_ce(PLANTED, WAIT_LIMIT);
 
       // Release the first extent under the walker, which moves on to the
