@@ -10,18 +10,12 @@ direct_scrub_collide_ARGS  := +test=scrub_collide +verilator+seed+31 $(TOP_RUN)
 TOP_TESTS += switched_scrub_collide
 switched_scrub_collide_BUILD := switched
 switched_scrub_collide_ARGS  := +test=scrub_collide +verilator+seed+32 $(TOP_RUN)
-# Known failure until rerun on the switched build: the walker fix that makes direct_scrub_collide pass was not yet run here
-switched_scrub_collide_XFAIL := 1
 
 # Walker over extents added, cleared, released and reassigned
 TOP_TESTS += direct_scrub_owned
 direct_scrub_owned_BUILD := direct
 direct_scrub_owned_ARGS  := +test=scrub_owned +verilator+seed+33 $(TOP_RUN)
-# Known failure: since the walker starts when enabled, the planted lines of the first extent are never repaired, likely because the walk has passed that extent when they are planted
-direct_scrub_owned_XFAIL := 1
 
 TOP_TESTS += switched_scrub_owned
 switched_scrub_owned_BUILD := switched
 switched_scrub_owned_ARGS  := +test=scrub_owned +verilator+seed+34 $(TOP_RUN)
-# Known failure: as direct_scrub_owned, not yet rerun on the switched build
-switched_scrub_owned_XFAIL := 1

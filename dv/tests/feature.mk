@@ -10,8 +10,6 @@ direct_regs_ARGS  := +test=regs +verilator+seed+31 $(TOP_RUN)
 TOP_TESTS += switched_regs
 switched_regs_BUILD := switched
 switched_regs_ARGS  := +test=regs +verilator+seed+32 $(TOP_RUN)
-# Known failure until rerun on the switched build: the register fix that makes direct_regs pass was not yet run here
-switched_regs_XFAIL := 1
 
 # ---- Extents under traffic ----
 TOP_TESTS += direct_corner_release_reads
