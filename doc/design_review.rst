@@ -23,11 +23,9 @@ prefix. A finding whose coverage is incomplete says so.
    DR-01  Write, read, write to one line: the second   Hang        The write-after-read vector records only     ``tracker`` (the sequence directly),
           write waits for a forwarded read that never              reads that will issue a RD, and a bit        ``direct_same_line``, ``direct_model_t3``
           issues                                                   clears when the read's entry is freed
-   DR-02  A scrub write-back lands after the clear's   Data leak   Any write to the line admitted after the     ``tracker`` (write-back drop).
-          zero write of a reassigned extent                        scrub read drops the write-back, and scrub   ``direct_model_t5`` and
-                                                                   entries carry the drain epoch                ``direct_model_e2`` are listed known
-                                                                                                                failures, because no scrub read reaches
-                                                                                                                the PHY
+   DR-02  A scrub write-back lands after the clear's   Data leak   Any write to the line admitted after the     ``tracker`` (write-back drop),
+          zero write of a reassigned extent                        scrub read drops the write-back, and scrub   ``direct_model_t5``,
+                                                                   entries carry the drain epoch                ``direct_model_e2``
    DR-03  A write to an uncleared region blocks other  Hang        Queues per host and class, a one-entry hold  ``qos`` (held writes, demand clear,
           hosts and can starve the clear                           per host and class, demand clear above the   minimum clear rate), ``decode_extent``
                                                                    bandwidth class, minimum clear rate          (demanded region first)
@@ -35,9 +33,8 @@ prefix. A finding whose coverage is incomplete says so.
           read entry                                   hang        freed when the line moves there, response    ``direct_model_e3``,
                                                                    credits per host                             ``direct_release_stalled``
    DR-05  An urgent refresh loses to latency reads     Protocol    Urgent one credit before the limit, blocks   ``sched`` (refresh deadlines checked by
-          without bound                                            every ACT to its banks, never cancelled      the DDR5 model with latency reads).
-                                                                                                                ``direct_corner_refresh_lat_wait`` is a
-                                                                                                                listed known failure
+          without bound                                            every ACT to its banks, never cancelled      the DDR5 model with latency reads),
+                                                                                                                ``direct_corner_refresh_lat_wait``
    DR-06  A write below the low watermark waits        Hang        Write age cap, and writes drain while a      ``sched`` (forced drain and age cap).
           forever under read load                                  release is pending                           ``direct_corner_sched_age`` and
                                                                                                                 ``direct_corner_sched_drain`` are listed
@@ -51,8 +48,10 @@ prefix. A finding whose coverage is incomplete says so.
    DR-09  Reset of one clock domain corrupts the       Data        Flush request and acknowledge on every       ``common_cdc_fifo``, ``host_port_direct``,
           crossings                                    corruption  crossing, port closed until the acknowledge  ``host_port_switched``,
                                                                    and until old entries are gone, generation   ``direct_reset_core``,
-                                                                   bit per tracker entry                        ``direct_reset_host``,
-                                                                                                                ``direct_corner_reset_each``,
+                                                                   bit per tracker entry. A side in reset       ``direct_reset_host``,
+                                                                   holds the other side stopped, and raises a   ``make formal`` (``cdc_fifo``, both
+                                                                   new flush request only after the old         directions, depth 80),
+                                                                   acknowledge has been low for 16 cycles       ``direct_corner_reset_each``,
                                                                                                                 ``switched_corner_reset_each``,
                                                                                                                 ``direct_corner_reset_extent_host``
    DR-10  Release then Add without the clear flag      Data leak   A released extent is dirty, and an Add of a  ``decode_extent``, ``direct_extent``,
@@ -64,10 +63,10 @@ prefix. A finding whose coverage is incomplete says so.
           cycles                                       miss        readiness computed at admission, straight
                                                                    path from the ECC stage into an empty FIFO
    DR-13  Refresh alone broke both tail limits         Target      A latency read cancels a scheduled, non-     ``sched`` (latency reads never wait behind
-                                                       miss        urgent refresh, and a read that waited gets  a non-urgent refresh).
-                                                                   the first ACT its bank allows                ``direct_corner_refresh_lat_wait`` is a
-                                                                                                                listed known failure: a latency read waits
-                                                                                                                about 3,500 cycles for a non-urgent REFsb
+                                                       miss        urgent refresh, and a read that waited gets  a non-urgent refresh),
+                                                                   the first ACT its bank allows                ``direct_corner_refresh_lat_wait``,
+                                                                                                                ``direct_lat_load_same_bank``,
+                                                                                                                ``direct_lat_load_hot``
    DR-14  One-cycle admission could not close at       Timing      Two admission stages on registered queue     ``qos`` (idle path latency). Timing of
           600 MHz                                                  head summaries, stage A skipped when empty   stage B is not yet closed, see README
    DR-15  Selection masked in-flight picks one cycle   Protocol    Pick history that masks banks and moves      ``sched``, ``direct_corner_history_faw``,
@@ -166,11 +165,11 @@ tests are top-level tests of the direct build.
           of 12. The 64 lines of a row sit in one
           bank, so a sequential stream loses a
           quarter of its rate
-   R3-5   tRRD_S 8 and tFAW 40 (both programmable).    Protocol    The design keeps tFAW with tFAW at 48, so    ``direct_corner_history_faw``
-          ACTs to five banks of one rank are picked                only the microarchitecture is open. It must
-          in cycles 0, 2, 4, 6 and 8. At the fifth                 say how the ready vector and the history
-          pick the registered state holds only the                 together apply the fourth ACT back when it
-          first two or three ACTs and the history the              is older than the history
+   R3-5   tRRD_S 8 and tFAW 40 (both programmable).    Protocol    Documented. tFAW is not taken from the       ``direct_corner_history_faw``, ``sched``
+          ACTs to five banks of one rank are picked                history. The final stage keeps the           (stretched-timing and history-edge
+          in cycles 0, 2, 4, 6 and 8. At the fifth                 remaining window of the last four ACTs of    phases)
+          pick the registered state holds only the                 each rank itself (microarchitecture,
+          first two or three ACTs and the history the              section 5)
           rest. The fifth ACT must wait for clock 40,
           the first ACT plus tFAW, but a single
           earliest slot per rank moved by the history
