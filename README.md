@@ -53,12 +53,16 @@ The test command is:
 make lint test elab coverage formal mutants
 ```
 
-`.ci/run` runs exactly that after checking its tools. It needs Verilator 5.052, slang,
-Yosys with `read_slang`, SymbiYosys, eqy and yices on the path, and Python 3. `make test`
-prints one line per test and closes with `N passed, N failed`. A test listed as a known
-failure runs and is reported as XFAIL, but does not fail the target. `.ci/run` also
-names the targets that still miss their limit (`coverage` and `formal`, see the known
-issues): they run and print their result, but their failure alone does not fail the job.
+`.ci/run` runs exactly that after checking its tools, and installs `ccache` from
+Debian when it is missing. It needs Verilator 5.052, slang, Yosys with `read_slang`,
+SymbiYosys, eqy and yices on the path, and Python 3. Every test binary is built once,
+with assertions and with Verilator line and user coverage, so each run of `make test`
+leaves the coverage data that `make coverage` merges. `make test` prints one line per
+test and closes with `N passed, N failed`. A test listed as a known failure runs and is
+reported as XFAIL, but does not fail the target, and one that passes is reported as
+XPASS. `.ci/run` also names the targets that still miss their limit (`coverage`, see the
+known issues): they run and print their result, but their failure alone does not fail
+the job.
 
 `make model` runs the protocol models with rumur. `make synth` runs unit-by-unit
 synthesis and pre-layout timing with the OpenROAD flow in `$FLOW_HOME`. One scheduler
@@ -73,152 +77,149 @@ level. Unit tests exist for every unit.
 
 | Feature | State |
 |---|---|
-| Host ports, both builds | Credits per host and class, 128 tags per host, message checks, gray-coded crossings with flush handshake, response buffer and response credits. Tested at the top level (`direct_tags_all`, `direct_credits_all`, `switched_credits_all`, `direct_malformed`, resets) |
+| Host ports, both builds | Credits per host and class, 128 tags per host, message checks, gray-coded crossings with a flush handshake that holds the other side stopped, response buffer and response credits. Tested at the top level (`direct_tags_all`, `direct_credits_all`, `switched_credits_all`, `direct_malformed`, resets) |
 | Switched ingress pool | One free list of 64 slots shared by both lanes, so any spread of hosts over the lanes works. Tested at the top level (`switched_pool_lane0`, `switched_pool_lane1`, `switched_pool_spread`) |
 | Address decode | Eight ranges per host, 512 extents, 256-byte interleave, XOR bank hash, two stages. Tested at the top level |
-| Extents | Add, Release with epoch drain, Reassign, dirty bit, four clear slots with background and demand clear, zero fill, parked writes to uncleared regions. Tested at the top level (`direct_extent*`, `direct_corner_release_reads`, `direct_release_stalled`, `direct_corner_release_held`, `direct_corner_clear_slots`), with one known failure |
-| Ingress QoS | Pools, per-host queues per class, token buckets, cap mode, latency class first, two-stage admission with the empty bypass, reservations, background clear on idle capacity plus a minimum rate, load hints. Tested at the top level (`direct_qos_tokens`, `direct_shadow_commit`, `direct_clear_*`, `direct_held_write_*`) |
+| Extents | Add, Release with epoch drain, Reassign, dirty bit, four clear slots with background and demand clear, zero fill, parked writes to uncleared regions. Tested at the top level (`direct_extent*`, `direct_corner_release_reads`, `direct_release_stalled`, `direct_corner_release_held`, `direct_corner_clear_slots`, `direct_extent_restart`). The Active state is reached only after a whole extent has been cleared, which only the unit test `decode_clear_full` runs |
+| Ingress QoS | Pools, per-host queues per class, token buckets, cap mode, latency class first, two-stage admission with the empty bypass, reservations, background clear on idle capacity plus a minimum rate, load hints. Tested at the top level (`direct_qos_tokens`, `direct_shadow_commit`, `direct_clear_*`, `direct_held_write_*`), and every response's load hint is checked against bounds taken from the ports |
 | Tracker | 256 entries, write-after-write, read-after-write forwarding, write-after-read vector, stage-B recheck with the host address kept for error capture, one response per entry, port generations |
-| Scheduler and timing | Two-cycle selection against a pick table folded one cycle ahead, every listed DDR5 timing including tCCD_L_WR and tREFSBRD, write drain, age caps, adaptive page close. Age caps, drain and page close have known failures at the top level |
-| Refresh | All-bank and same-bank modes, postponement, urgency, temperature rate, steering, firmware command queue. Tested at the top level (`direct_corner_refresh_*`, `direct_corner_fwq_traffic`) |
+| Scheduler and timing | Two-cycle selection against a pick table folded one cycle ahead, every listed DDR5 timing including tCCD_L_WR and tREFSBRD, write drain, age caps, adaptive page close, bank claims for aged, draining and latency-class misses, write hold around latency-class reads. The age-cap, drain and page-close tests are known failures at the top level |
+| Refresh | All-bank and same-bank modes, postponement, urgency, temperature rate, steering away from banks with a waiting latency-class read, firmware command queue. Tested at the top level (`direct_corner_refresh_*`, `direct_corner_fwq_traffic`), steering in the unit test `sched` |
 | Data path | Write and read buffers, (40,32) SEC-DED per beat, correction stage, poison, forward copies, each ECC report tied to the read that took the line |
 | PHY interface | Slot packing, write-data and read-enable timing from programmed latencies, read alignment |
-| Scrub and error log | Patrol walker over owned lines only, scrub detection counters, saturating counters, first-error capture, interrupt causes. Owned-line walk and error log tested at the top level (`direct_scrub_owned`, `switched_scrub_owned`, `direct_corner_error_log`); the scrub collision and DR-02 tests are known failures |
-| Registers | APB slave, shadowed ranges and QoS with commit, latency histograms per lane (`direct_histogram`, `switched_histogram`). The register test is a known failure |
+| Scrub and error log | Patrol walker over owned lines only, scrub detection counters, saturating counters, first-error capture, interrupt causes. Tested at the top level (`direct_scrub_owned`, `switched_scrub_owned`, `direct_scrub_collide`, `direct_model_t5`, `direct_model_e2`, `direct_corner_error_log`); saturation in the unit test `err_saturate` |
+| Registers | APB slave, shadowed ranges and QoS with commit, latency histograms per lane. Tested at the top level (`direct_regs`, `switched_regs`, `direct_histogram`, `switched_histogram`) |
 
 ## Measured results
 
 The table below gives each target of the specification against the figure measured
 on the testbench's DDR5 model, with the test that measured it. Every test runs under
-`make test`.
+`make test`. Latency-class figures are core cycles over the idle figure of the same run.
 
 | Target | Limit | Measured | Measured by |
 |---|---|---|---|
-| Idle controller-added read latency | 22 core cycles | 19.07 cycles direct (27 samples), 19.55 switched (24 samples) | `direct_latency`, `switched_latency` |
-| Random-read bandwidth, refresh on | 80% of peak | 77.7% of peak (1.554 lines per cycle) | `direct_bandwidth` (known failure) |
-| Two-to-one read-write bandwidth, refresh on | 70% of peak | 76.9% of peak (1.538 lines per cycle) | `direct_bandwidth_mixed` |
-| Latency class, 3 noisy ports, same-bank refresh | idle + 80 (99.9th pct.), idle + 200 (max) | +80.4 and +123.6 cycles over an idle 56.4 | `direct_lat_load_same_bank` (known failure) |
-| Latency class, 3 noisy ports, same-bank, temperature flag | same | +106.8 and +118.8 over an idle 40.8 | `direct_lat_load_hot` (known failure) |
-| Latency class, 3 noisy ports, all-bank refresh | same | +178.8 and +214.8 over an idle 42.0 | `direct_lat_load_all_bank` (known failure) |
-| Latency class, 15 noisy hosts, same-bank refresh | same | +63.6 and +70.8 over an idle 56.4 | `switched_lat_load_same_bank` |
-| Latency class, 15 noisy hosts, all-bank refresh | same | +82.8 and +97.2 over an idle of 146.4 | `switched_lat_load_all_bank` (known failure, and its idle baseline is suspect) |
-| Background clear under saturating reads, minimum rate 0 | no progress | 0 zero writes in 8,192 cycles | `direct_clear_starved` |
-| Background clear under saturating reads, minimum rate 128 per 1,024 cycles | within 10% | 1,014 of 1,024 expected | `direct_clear_rate` |
+| Idle controller-added read latency | 22 core cycles | 19.42 cycles direct (26 samples), 19.55 switched (25 samples); samples with a refresh of their bank ahead of the data are left out | `direct_latency`, `switched_latency` |
+| Random-read bandwidth, refresh on | 80% of peak | 77.9% of peak (1.557 lines per cycle) | `direct_bandwidth` (known failure) |
+| Two-to-one read-write bandwidth, refresh on | 70% of peak | 75.7% of peak (1.514 lines per cycle) | `direct_bandwidth_mixed` |
+| Latency class, 3 noisy ports, same-bank refresh | idle + 80 (99.9th pct.), idle + 200 (max) | +76.8 and +81.6 over an idle 40.8 | `direct_lat_load_same_bank` |
+| Latency class, 3 noisy ports, same-bank, temperature flag | same | +76.8 and +78.0 over an idle 40.8 | `direct_lat_load_hot` |
+| Latency class, 3 noisy ports, all-bank refresh | same | +170.4 and +174.0 over an idle 40.8 | `direct_lat_load_all_bank` (known failure) |
+| Latency class, 15 noisy hosts, same-bank refresh | same | +76.8 and +81.6 over an idle 40.8 | `switched_lat_load_same_bank` |
+| Latency class, 15 noisy hosts, all-bank refresh | same | +176.4 and +178.8 over an idle 40.8 | `switched_lat_load_all_bank` (known failure) |
+| Background clear under saturating reads, minimum rate 0 | no progress | 1 zero write in 4,096 cycles | `direct_clear_starved` (known failure) |
+| Background clear under saturating reads, minimum rate 128 per 1,024 cycles | within 10% | 510 of 512 expected | `direct_clear_rate` |
 | Core clock | 600 MHz | not met before layout (see known issues) | `make synth` |
 
 Pre-layout synthesis at the slow corner (`make synth`, one run per unit) gave the
-figures below. Units not listed did not finish on the shared build machine.
+figures below. Core-clock inputs of a unit carry their 30% budget as a maximum and
+minimum delay from the port, which before layout equals an input delay and keeps the
+timing search of units with wide table inputs short. The extent manager, tracker and
+host port are mapped with ABC's area script, because its speed script ran past 40
+minutes on them. The extent manager and the tracker did not finish within 40 minutes.
 
 | Unit (build) | Cells | Area (um2) | Worst setup slack | Worst path |
 |---|---|---|---|---|
-| sched (direct), before the pick table | 272,636 | 27,456 | -360 ps | `i_ref_req[2]` to `o_row_cmd[49]` |
 | sched (direct), pick table | 98,246 | 11,544 | -387 ps | `i_ref_req[2]` to `o_row_cmd[51]` |
 | bank_timing (direct) | 85,858 | 10,521 | +56 ps | `i_cfg[15]` to `timeout_r[6]` of bank 28 |
 | refresh (direct) | 4,362 | 574 | +641 ps | `i_cfg[1]` to `o_ref_req[0]` |
-| qos (direct), before its last admission changes | 97,423 | 15,927 | -920 ps | `i_qos_global[32]` to `below_two_r[2]` |
+| qos (direct) | 97,423 | 15,927 | -920 ps | `i_qos_global[32]` to `below_two_r[2]` |
+| decode (direct) | 45,985 | 4,242 | +260 ps | `i_ranges[259]` to `s1_extent_r[7]` |
+| decode (switched) | 59,522 | 5,399 | +41 ps | `i_msg[562]` to `s1_extent_r[5]` |
+| phy_if (direct) | 26,680 | 3,578 | +562 ps | `i_timing[29]` to `u_wr_queue.slot_r[25][9]` |
+| host_port (direct), area-mapped | 94,245 | 15,052 | -120 ps | `i_line[515]` to `u_rsp_buf.free_r[15]` |
 | datapath (direct) | 24,902 | not reported | +686 ps | register to register |
 | scrub (direct) | 6,652 | not reported | +700 ps | register to register |
 | regs (direct) | 44,716 | not reported | +919 ps | register to register |
 | scrub (switched) | 5,716 | not reported | +774 ps | register to register |
 
-Other results of the last runs are below.
+The sched, bank_timing, refresh, qos, datapath, scrub and regs rows come from earlier
+runs and were not repeated after the latest scheduler and scrub changes.
+
+Other results of the last run of `.ci/run` on this tree (8 cores) are below.
 
 | Check | Result |
 |---|---|
-| `make test` | 126 tests: 108 passed and 18 known failures, 0 failed. 92 CPU-minutes, 23 minutes on 8 cores shared with `make mutants`. The 30 tests that had tripped a start-up false alarm of the new ABORT assertion were rerun on rebuilt binaries after its fix |
-| `make elab` | No latch, loop, undriven or multiply driven net in either build |
-| `make lint` | Verilator `-Wall` and slang clean on both builds, waivers in `rtl/lint/waivers.vlt` |
-| `make coverage` | Not completed yet, see known issues |
-| `make formal` | `extent_mgr`: no failure in a bounded check of depth 13. `cdc_fifo`: a counterexample, see known issues |
-| `make mutants` | 31 rows, one of them gone (M30, its line was rewritten), 30 live: 25 killed, 5 survive and are listed in `dv/mutants/known.tsv` (M18, M21, M22, M25, M33). 56 CPU-minutes, 15 minutes on 8 cores shared with `make test` |
-| `make model` | Not rerun after the four clear slots; the extent model does not yet hold them (design review R3-3) |
+| `make lint` | Verilator `-Wall` and slang clean on both builds, waivers in `rtl/lint/waivers.vlt`. 81 s |
+| `make test` | 129 tests: 116 passed and 13 known failures, 0 failed. 106 CPU-minutes of runs and 39 of builds, 1,464 s |
+| `make elab` | No latch, loop, undriven or multiply driven net in either build. 313 s |
+| `make coverage` | Verilator line and branch points of `rtl/`, each counted once per source position, from the data of every passing run of `make test`: lines 673 of 678 (99.3%), branches 969 of 976 (99.3%), no exclusions. Cover points: 37 of 40 hit, so the target fails (see known issues) |
+| `make formal` | Both proofs pass as bounded checks: `cdc_fifo` in both directions at the specified 500 and 600 MHz clock ratio, depth 80 (the faster clock completes at most 40 cycles), and `extent_mgr` at depth 13. 307 s |
+| `make mutants` | 31 rows, one gone (M30, its line was rewritten), 30 live: 25 killed, 3 proved equivalent (M18 by a Yosys equivalence proof of the two pick-table functions, M22 by an identical netlist, M25 by a Yosys equivalence proof of `epm_qos_pool`), 1 waived (M21, `dv/mutants/waived.tsv`), 1 survivor listed in `dv/mutants/known.tsv` (M31). The mutant copies are built without coverage and through ccache. 41 CPU-minutes, 366 s |
+| `make model` | `extent` (1,052,466 states, 90 s), `extent_pair` (1,519,764 states, 237 s) and `extent_slots` (334,936 states, 41 s) find no error. The tracker models were not rerun |
 
 ## Known issues
 
 Each line below is a missed target, a test that fails, a feature not yet built or a
 weakness found while building the block. A release needs every one of them closed.
 
-- Random-read bandwidth misses the specification's 80% target at 77.7% of peak
-  (`direct_bandwidth`, refresh on), after two attempts (13.7% after the first).
-- The latency-class bounds are missed in the direct build. With same-bank refresh the
-  99.9th percentile is 80.4 cycles over idle against the limit of 80
-  (`direct_lat_load_same_bank`). With the temperature flag and with all-bank refresh
-  it is further out (`direct_lat_load_hot`, `direct_lat_load_all_bank`), and the
-  scheduler's own measurement misses in every refresh mode (`sched_latency`). An
-  all-bank refresh blocks its rank for tRFC (177 core cycles), which alone is over the
-  80-cycle allowance. The cause of the same-bank tail is not yet found.
-- `switched_lat_load_all_bank` misses by 2.8 cycles (82.8 over idle), and its idle
-  baseline came out at 146.4 cycles against 56.4 in the same-bank run, so the figure
-  itself is not sound yet.
+- Random-read bandwidth misses the specification's 80% target at 77.9% of peak
+  (`direct_bandwidth`, refresh on), after two attempts.
+- The latency-class bounds are missed with all-bank refresh, in both builds
+  (`direct_lat_load_all_bank` +170.4, `switched_lat_load_all_bank` +176.4 at the 99.9th
+  percentile), after two attempts. An all-bank refresh blocks its rank for tRFC (177
+  core cycles), which alone is over the 80-cycle allowance, and about 7% of
+  latency-class reads arrive during one. The scheduler's own measurement
+  (`sched_latency`) misses in the all-bank modes as well.
 - The background clear makes 0.298 zero writes per cycle on an idle block
-  (`direct_clear_idle`), under 90% of its full rate, because one 64 KB region lies in
-  one bank group of each subchannel and consecutive zero writes wait for tCCD_L_WR. A
-  walk over eight regions at once, one per bank group, reached 0.578 but raised the
-  idle read latency to 27.6 cycles, so it was taken out. A demand clear takes about
-  3,000 cycles per region.
-- A write of host 0 in `direct_extent_traffic_garnet` completed about 39,000 cycles
-  after it was sent while its extent was released and reassigned, which suggests that
-  a demanded region is lost when a clear restarts. The same test read old data from a
-  reassigned line before the fix of design review R3-1 and passes after it, and the
-  failing case was not analysed further.
-- Register access (`direct_regs`, `switched_regs`): writes to read-only registers (ID,
-  STATUS, TEMP, ERR_UE, FIRST_INFO, histogram bins) are answered with PSLVERR, which the
-  specification reserves for unlisted addresses, and CLEAR_STAT (0x0410) is in the
-  register package and header but not in the specification.
-- Scrub and host on one line (`direct_scrub_collide`, `switched_scrub_collide`, design
-  review DR-11 and the requirements' corner case): the scrub read of the planted line
-  did not arrive within 18,000 cycles while four clears ran, so the collision is not
-  yet exercised at the top level.
-- Scrub write-back dropped by a later write (design review DR-02) has no passing
-  top-level test. `direct_model_t5` and `direct_model_e2` saw no scrub read in 6,400
-  cycles with `SCRUB_CTRL.INTERVAL` 64, where about 100 are expected.
-- Scheduler policy at the top level: a row-miss read behind a row-hit stream took 385
-  cycles against an age cap of 128 (`direct_corner_sched_age`) and 2,819 cycles with
-  refresh on (`direct_corner_sched_age_refresh`), writes stayed above the high
-  watermark without draining (`direct_corner_sched_drain`), and six zero writes of a
-  demand-cleared region were not yet in the DRAM 2,000 cycles after the traffic ended
-  (`direct_extent_clear`). The page-close test (`direct_corner_page_close`) cannot
-  queue its row hit within `PAGE_MAX` while clear writes run, which is a fault of the
-  test or of the design, not yet decided.
+  (`direct_clear_idle`), under 90% of its full rate, after two attempts. One 64 KB region
+  lies in one bank group of each subchannel, so consecutive zero writes wait for
+  tCCD_L_WR. A walk over four regions at once reached only 0.301 and raised the idle
+  read latency to 53.97 cycles, so it was not kept. Demanded regions are cleared one at
+  a time, about 3,000 cycles each, so a host with several parked writes can wait tens of
+  thousands of cycles (45,301 in `direct_extent_traffic_garnet`).
+- With MIN_RATE 0 and saturating reads, one zero write reached the PHY in the
+  4,096-cycle window of `direct_clear_starved`, which passed before the scheduler's
+  write hold around latency-class reads. The cause is not analysed.
+- Scheduler policy at the top level: a row-miss read behind a row-hit stream took 283.2
+  cycles against an age cap of 128 (`direct_corner_sched_age`) and 385.2 with refresh
+  on (`direct_corner_sched_age_refresh`). About 120 of those cycles are spent ahead of
+  the scheduler queue, and the specification does not say from which point the age cap
+  counts. `direct_corner_sched_drain` sends 64 writes to one bank, so tCCD_L_WR allows
+  one drain write per 12 cycles and no scheduler meets its 150-cycle limit (567 cycles
+  seen). `direct_corner_page_close` reads a bank that the background clear also
+  writes, so the page cannot stay open. The last two are faults of the tests.
+- The load-hint check finds hint 0 where its bounds give 1 to 3 in the responses that
+  follow a reset (`direct_reset_core`, `direct_corner_reset_extent_core`,
+  `direct_corner_reset_extent_host`). Whether the check's view of the pool after a reset
+  or the design is wrong is not decided. The check leaves out what the ports cannot
+  show: the lower side of the tracker and token levels, the pool during a credit
+  advertisement or a commit, and responses over about 16,000 cycles. The specification
+  gives no crossing latency, so the check assumes 24 core cycles each way.
+- A write held in its QoS queue across a Reassign of its extent to its own host, or a
+  Release and Add back to it, passes the stage-B owner check and is admitted as OK into
+  a region whose clear has restarted, so the clear later zeroes it. Stage B checks the
+  owner but not the drain epoch. This was found by reasoning and is not yet tested.
 - Timing at 600 MHz is not closed before layout (`make synth`). QoS misses by 920 ps
-  into registers and 588 ps between registers (`i_qos_global[32]` and
-  `o_adm_req[124]` to `below_two_r[2]`), after two attempts. The scheduler with
-  the pick table misses by 387 ps input to output, 203 ps into registers and 105 ps
-  register to output, and meets 600 MHz between registers (+195 ps). A change that
-  registered the refresh targets for these paths raised the idle read latency and was
-  taken out. The tracker, host port, extent manager, decoder and PHY interface did not
-  finish synthesis (runs stopped for memory or after 50 minutes in ABC).
+  into registers and 588 ps between registers, the scheduler by 387 ps input to output,
+  203 ps into registers and 105 ps register to output, each after two attempts. The host
+  port misses by 120 ps (`i_line.tag` through `line_drop` and the bypass to the
+  128-slot `free_r` of the response buffer). The extent manager and the tracker do not
+  finish synthesis within 40 minutes, and the host port, QoS, registers and tracker of
+  the switched build were not synthesized. The scheduler was not resynthesized after
+  its bank claims and write holds were added.
 - `make pnr` does not exist yet, and the gate-level check of the synthesized netlist
   has not been run.
-- `make coverage` has not completed a run on this code, so its line, branch and cover
-  point figures are not known yet. It reruns every test on builds of its own, because
-  coverage builds change how Verilator settles the loops it flags as UNOPTFLAT in
-  `epm_pick_first` and `epm_phy_if`. `.ci/run` lists it as a known failure.
-- `make formal`: `cdc_fifo` finds a counterexample. Both sides leave a flush, the
-  write side pushes one word and then clears its pointer again, and the read side,
-  still holding the old pointer in its synchronizer, pops that word and then slots
-  never written. Whether the 500 and 600 MHz clocks and the reset rules allow this
-  order is not yet settled. `extent_mgr` is a bounded check of depth 13 only. The
-  proofs for the tracker, hazard ordering and the progress of the scheduler and
-  refresh are not written. `.ci/run` lists the target as a known failure.
-- Mutants M21, M22 and M25 (loop bounds) survive: eqy could not decide M21, crashed
-  partitioning `epm_sched` for M22, and stopped on conflicting matches for M25. M18
-  (loop bound of the pick-table fold) and M33 (same-bank refresh steering inverted)
-  survive the scheduler test, so the steering away from banks where a latency-class
-  read waits has no test yet (`dv/mutants/known.tsv`).
-- CI is projected at 150 to 170 minutes on a 2-core machine, over the 120-minute limit,
-  mostly because coverage rebuilds and reruns every test.
-- The extent model does not yet hold four clear slots or a Release of a Clearing
-  extent (design review R3-3). A two-extent version with both passes, but the
-  one-extent configuration runs past five minutes and is not committed.
-- The microarchitecture does not yet say how the ready vector and the pick history
-  together apply tFAW when the fourth ACT back is older than the history (design review
-  R3-5). `direct_corner_history_faw` finds no violation.
-- The testbench's `wait_quiet` can return before queued requests are sent, so a test
-  that reads counters straight after it may check too early. The load hint is checked
-  only where the ports decide it. Counter saturation at 65,535 is not tested. The
-  protocol-models document answers a second extent command with BUSY, and the
-  specification ignores it.
-- The unit tests of the data path, decoder, host port, QoS, registers, scheduler and
-  tracker still carry their own random-number class and watchdog instead of the shared
-  unit-test package.
+- `make coverage` fails on three cover points. `c_ext_active` needs an extent whose
+  whole clear has finished, about 7 ms of simulated time, which no top-level test runs.
+  `c_host_first_access` looks for a request in the first host cycle after a port reset,
+  but a port accepts its first message only after the credit advertisement, so the
+  point needs restating. `c_scrub_host_ue` asks for a host and a scrub uncorrectable
+  report in the same cycle, while `direct_scrub_collide` and `switched_scrub_collide`
+  bring both reads of the line into flight together and pass without reaching that
+  cycle. `.ci/run` lists the target as a known failure.
+- `make formal` holds bounded checks only (`cdc_fifo` at depth 80, `extent_mgr` at
+  depth 13). The proofs of one response per request and hazard ordering in the
+  tracker, and of scheduler and refresh progress, are not written.
+- CI on a 2-core machine is projected at about 115 minutes, over the aim of well inside
+  120. The last `.ci/run` used about 229 CPU-minutes (42 minutes on 8 cores), most of it in `make test`
+  (106 CPU-minutes of simulation and 39 of builds, which carry coverage counters) and
+  `make mutants` (41).
+- Mutant M31 (the write hold after a latency-class ACT disabled) survives its test,
+  `sched`, which does not measure latency tails. It is listed in `dv/mutants/known.tsv`.
+- eqy was not used for the equivalent mutants. It crashed on these modules, so M18 and
+  M25 are proved with Yosys's own equivalence commands instead.
+- The QoS settings of a shadow commit (a rate change and LAT_ENABLE under traffic) and
+  the switched build's shadow commit have no top-level test.
+- The unit tests of QoS, registers and the tracker still carry their own random-number
+  class and watchdog instead of the shared unit-test package, because switching would
+  change their random streams.
