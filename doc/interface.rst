@@ -396,6 +396,10 @@ both reach an uncorrectable line in the same cycle: ``ERR_UE`` counts two,
 ``ERR_SCRUB.UE`` counts one, the host gets poison and the scrubber writes nothing
 back.
 
+Host and scrub reads of different lines on different subchannels can make UE
+detections in one cycle. Both are counted, and the capture takes the one of the
+lower subchannel.
+
 5.5 Interrupts
 --------------
 
