@@ -976,3 +976,117 @@ The hint is the highest of the three levels below, with light as 0, moderate as
 
 After a core reset the hint of every host is light until the rule gives another
 value.
+
+12.4 Scheduling
+---------------
+
+Each subchannel schedules the requests of its tracker partition, up to 32 reads
+and 32 writes. A request enters its subchannel queue in the core cycle in which
+admission stage B allocates its tracker entry, and the write completion of a host
+write leaves admission in the next cycle. A read served from a buffered write or by zero
+fill never enters the queue. A request leaves the queue when its RD or WR issues.
+Zero writes of the clear and scrub requests are queued like host requests of the
+bandwidth class.
+
+Admission stage A grants a host request only when every condition below holds in
+that core cycle. The other requesters of its subchannel are ranked as in section
+12.1.
+
+.. table:: Conditions for a grant
+
+   =================  ============================================================
+   Condition          Holds when
+   =================  ============================================================
+   Queue head         Every earlier request of its host and class has been
+                      granted, apart from a parked write (section 4)
+   Free entries       More than ``RSV_READ`` read entries (bandwidth-class read)
+                      or ``RSV_WRITE`` write entries (bandwidth-class write) of
+                      the subchannel are free, or at least one for the latency
+                      class, after the grants still on their way to stage B
+   Read limit         For a read, fewer than ``READ_LIMIT`` reads of its host
+                      are in flight
+   Tokens             For the bandwidth class, its host is in profile or its
+                      ``CAP_MODE`` is 0
+   Port               Its port is not being reset
+   Rank               No requester of a higher rank asks for the subchannel, and
+                      round robin among the requesters of its own rank reaches it
+   =================  ============================================================
+
+A request that meets every condition from its arrival and meets no other
+requester of its subchannel enters its subchannel queue at most 14 core cycles
+after its request message at the host port. When other queues of its rank ask for
+the same subchannel, it is granted no later than the grant to that subchannel
+that follows one grant to each of them.
+
+Within each queue the first-ready first-come rule applies. Among the requests
+whose next command the bank and its timings allow, the oldest goes first, after
+the ranks below. Column commands (RD, WR) and row commands (ACT, PRE) are picked
+separately, and at most one of each issues in a core cycle.
+
+.. table:: Scheduling ranks
+
+   ====  =================================================================
+   Rank  Requests
+   ====  =================================================================
+   1     Urgent refresh and firmware commands (section 8)
+   2     Latency-class reads
+   3     Refresh that is not urgent
+   4     Aged reads and aged writes, taking turns when both are ready
+   5     Writes while the write drain runs
+   6     Reads
+   7     Writes
+   8     Precharges of the page timer
+   ====  =================================================================
+
+Rank 3 holds for row commands only. A requested refresh holds back every
+bandwidth-class ACT and every write to its banks, and a same-bank refresh also
+holds back the bandwidth-class reads of its bank index.
+
+The write drain is controlled by the count of queued writes of the subchannel,
+which covers host writes whose completion has been made, zero writes and scrub
+write-backs, until their WR issues. The drain starts two core cycles after the
+write that brings the count to ``WR_HIGH`` enters its queue, and stops two core
+cycles after the WR that brings the count to ``WR_LOW`` or below issues. It also runs while a Release or Reassign drains
+(section 6). While it runs, a RD of a bandwidth-class read that is not aged issues
+only in a cycle in which no queued write offers a WR that its bank allows, and
+every write that is not held by an older access to its line counts as aged for
+the claim on its bank described below. ``WR_LOW`` must be below ``WR_HIGH``, and
+a ``WR_HIGH`` above 32 never starts a drain.
+
+A read is aged once ``RD_AGE_CAP`` core cycles have passed since it entered its
+queue, and a write once ``WR_AGE_CAP`` cycles have passed. A cap of 0 makes every
+request aged when it enters. An aged request that misses the open row of its bank
+claims the bank. Column commands to a claimed bank stop for bandwidth-class reads
+that are not aged and, while no drain runs, for writes that are not aged, and the
+aged request may then precharge the row. Only latency-class reads, refresh,
+firmware commands and older aged requests go ahead of an aged request.
+
+An aged request is served within a bound when, while it waits, it is the only
+aged request of its subchannel, no latency-class read of its rank is queued, no
+write drain runs, refresh is not enabled and the firmware queue is empty. Its RD or WR then issues at most
+
+  ``T_AGE = ceil((max(tRAS, tRTP, CWL + 8 + tWR) + tRP + tRCD + tFAW) / 4) + 24``
+
+core cycles after it became aged, which is 81 cycles at the reset timings. No
+bound is given for other cases. In particular, aged requests that hit the open
+row hold back the precharge of an aged request that misses it, even when they
+are younger.
+
+A row is closed in one of three ways:
+
+* A RD or WR carries auto-precharge when no other queued request of the
+  subchannel hits the open row of its bank at the time of its pick.
+* A queued request that misses the open row precharges it once it outranks
+  every queued request that hits the row.
+* The page timer precharges a row that no queued request hits once the bank has
+  taken no ACT, RD or WR for the bank's timeout.
+
+With ``ADAPTIVE`` at 0 the timeout is ``PAGE_MAX`` core cycles. With ``ADAPTIVE``
+at 1 each bank keeps its own timeout ``T``, which starts at ``PAGE_MIN`` after a
+core reset and stays between ``PAGE_MIN`` and ``PAGE_MAX``. Every column command
+to a row after the first one since its ACT sets ``T`` to ``2T + 1``, or to
+``PAGE_MAX`` once ``T`` has reached half of it. A precharge by a missing request
+before the timeout has run out sets ``T`` to ``T / 2``, or to ``PAGE_MIN`` when
+that is not above it. Because a lone request closes its row by auto-precharge, a
+stream of row hits keeps its row open only while the next hit is queued before
+the previous one is picked.
