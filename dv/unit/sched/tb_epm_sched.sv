@@ -160,6 +160,7 @@ module tb_epm_sched;
     longint         alloc_cycle;
     longint         seq;
     longint         free_at;
+    bit             probe;
   } entry_t;
 
   typedef struct {
@@ -196,6 +197,31 @@ module tb_epm_sched;
 
   // Addresses of latency-class reads to allocate next, ahead of the traffic
   epm_dram_addr_t forced[$];
+
+  // Bandwidth-class probes to allocate next, and their waits to the column
+  // command
+  typedef struct {
+    epm_dram_addr_t dram;
+    bit             is_write;
+  } probe_t;
+
+  probe_t      probes[$];
+  bit          next_probe;
+  longint      probe_samples[$];
+  int          probe_aged_peak;
+  bit          probe_drain;
+
+  // Writes on the rank of a latency-class read between its ACT and its RD
+  bit          hold_on;
+  longint      hold_act_at;
+  int          hold_writes;
+  longint      hold_gaps[$];
+
+  // Traffic to one row per bank group, from bank group stream_bg up
+  bit          stream_mode;
+  int          stream_bg;
+  int          stream_groups;
+  int          stream_depth;
 
   // Latency-class waits, allocate to column command
   bit          lat_on;
@@ -292,6 +318,14 @@ module tb_epm_sched;
 
   function automatic epm_dram_addr_t random_addr();
     epm_dram_addr_t dram;
+    if (stream_mode) begin
+      dram.rank = 1'b0;
+      dram.bg   = BG_W'(stream_bg + int'($urandom_range(stream_groups - 1)));
+      dram.bank = '0;
+      dram.row  = ROW_W'(16'h100 + dram.bg);
+      dram.col  = COL_W'($urandom_range(COL_W'('1)));
+      return dram;
+    end
     if (rate_mode) begin
       dram.rank = 1'b0;
       dram.bg   = BG_W'(seq_next % BANK_GROUPS);
@@ -414,6 +448,11 @@ module tb_epm_sched;
           fail($sformatf("write %0d issued ahead of older ready write %0d", col_cmd.index, e));
         end
       end
+    end
+    if (entry.probe) probe_samples.push_back(cycle - entry.alloc_cycle);
+    if (hold_on && entry.lat && !col_cmd.is_write && hold_act_at >= 0) begin
+      hold_gaps.push_back(cycle - hold_act_at);
+      hold_act_at = -1;
     end
     if (lat_on && entry.lat && !col_cmd.is_write) begin
       lat_samples.push_back(cycle - entry.alloc_cycle);
@@ -603,7 +642,22 @@ module tb_epm_sched;
     int               free_list[$];
     bit               is_write;
     int               index;
-    next = '0;
+    next       = '0;
+    next_probe = 1'b0;
+    if (probes.size() != 0) begin
+      for (int e = 0; e < N; e++) begin
+        if (probes[0].is_write ? !wr_entry[e].held : !rd_entry[e].held) free_list.push_back(e);
+      end
+      if (free_list.size() == 0) return next;
+      next.valid    = 1'b1;
+      next.is_write = probes[0].is_write;
+      next.index    = ENTRY_W'(free_list[0]);
+      next.dram     = probes[0].dram;
+      next.cls      = CLASS_BW;
+      next_probe    = 1'b1;
+      void'(probes.pop_front());
+      return next;
+    end
     if (forced.size() != 0) begin
       for (int e = 0; e < N; e++) begin
         if (!rd_entry[e].held) free_list.push_back(e);
@@ -616,6 +670,7 @@ module tb_epm_sched;
       return next;
     end
     if (int'($urandom_range(99)) >= p_alloc) return next;
+    if (stream_mode && queued_count() >= stream_depth) return next;
     is_write = (!rate_mode || order_mode) && (int'($urandom_range(99)) < p_write);
 
     // A few writes to the other rank, below the watermark, while reads run
@@ -664,6 +719,7 @@ module tb_epm_sched;
     entry.alloc_cycle = cycle + 1;
     entry.seq         = seq_next++;
     entry.free_at     = 0;
+    entry.probe       = next_probe;
     if (next.is_write) wr_entry[next.index] = entry;
     else rd_entry[next.index] = entry;
     count_alloc++;
@@ -731,6 +787,36 @@ module tb_epm_sched;
     return count;
   endfunction
 
+  // The ACT of the latency-class read goes to bank 0 of bank group 0, rank 0.
+  // A write picked before the ACT showed may still issue in the next cycle.
+  function automatic void hold_watch();
+    if (!hold_on) return;
+    if (col_cmd.valid && col_cmd.cmd.cmd == CMD_WR && col_cmd.cmd.rank == 1'b0 &&
+        hold_act_at >= 0 && cycle > hold_act_at + 1) begin
+      hold_writes++;
+    end
+    if (row_cmd.valid && row_cmd.cmd.cmd == CMD_ACT && row_cmd.cmd.rank == 1'b0 &&
+        row_cmd.cmd.bg == '0 && row_cmd.cmd.bank == '0) begin
+      hold_act_at = cycle;
+    end
+  endfunction
+
+  // Aged entries and drains seen while a probe waits
+  function automatic void probe_watch();
+    bit waiting;
+    int aged;
+    waiting = 1'b0;
+    for (int e = 0; e < N; e++) begin
+      waiting = waiting || (rd_entry[e].queued && rd_entry[e].probe) ||
+          (wr_entry[e].queued && wr_entry[e].probe);
+    end
+    if (!waiting) return;
+    aged = $countones(u_sched.rd_valid & u_sched.rd_aged) +
+        $countones(u_sched.wr_valid & u_sched.wr_aged);
+    if (aged > probe_aged_peak) probe_aged_peak = aged;
+    if (u_sched.drain_r) probe_drain = 1'b1;
+  endfunction
+
   function automatic int queued_count();
     int count;
     count = 0;
@@ -753,6 +839,8 @@ module tb_epm_sched;
         check_firmware();
         check_pause();
         settle_debt();
+        probe_watch();
+        hold_watch();
         if (u_sched.drain_r && !last_drain) seen_drain++;
         if (temp_hot != last_hot) seen_hot++;
         if (last_request && !ref_req.valid && !ref_done && refresh_cfg.enable) seen_cancel++;
@@ -1123,6 +1211,113 @@ module tb_epm_sched;
     $display("history edge: tCCD_L and tRRD_L from 11 to 21 clocks checked by the model");
   endtask
 
+  // A row miss behind a stream of row hits to its bank waits for its age
+  // cap and then for the row change. The bound is the specification's, with
+  // one cycle added for the PHY interface register.
+  function automatic int age_bound();
+    int clocks;
+    clocks = int'(timing.t_ras);
+    if (int'(timing.t_rtp) > clocks) clocks = int'(timing.t_rtp);
+    if (int'(timing.cwl) + 8 + int'(timing.t_wr) > clocks) begin
+      clocks = int'(timing.cwl) + 8 + int'(timing.t_wr);
+    end
+    clocks += int'(timing.t_rp) + int'(timing.t_rcd) + int'(timing.t_faw);
+    return (clocks + SLOTS - 1) / SLOTS + 24;
+  endfunction
+
+  task automatic age_cap(input string name, input bit probe_write);
+    int     cap;
+    longint worst;
+    probe_t probe;
+    drain_traffic();
+    repeat (100) @(posedge clk);
+    // Only the probe's kind has a cap within reach, so the stream never ages
+    cap = 128;
+    sched_cfg.rd_age_cap <= probe_write ? 12'hFFF : 12'(cap);
+    sched_cfg.wr_age_cap <= probe_write ? 12'(cap) : 12'hFFF;
+    stream_mode     = 1'b1;
+    stream_bg       = 0;
+    stream_groups   = 1;
+    stream_depth    = 16;
+    p_alloc         = 100;
+    p_write         = probe_write ? 0 : 100;
+    p_lat           = 0;
+    free_min        = 2;
+    free_max        = 4;
+    probe_aged_peak = 0;
+    probe_drain     = 1'b0;
+    probe_samples.delete();
+    repeat (300) @(posedge clk);
+    for (int k = 0; k < 8; k++) begin
+      probe.dram      = '0;
+      probe.dram.row  = ROW_W'(17'h1000 + k);
+      probe.dram.col  = COL_W'(k);
+      probe.is_write  = probe_write;
+      probes.push_back(probe);
+      while (probe_samples.size() <= k) @(posedge clk);
+      repeat (int'($urandom_range(40, 10))) @(posedge clk);
+    end
+    stream_mode = 1'b0;
+    drain_traffic();
+    free_min = 8;
+    free_max = 60;
+    @(posedge clk);
+    sched_cfg.rd_age_cap <= RST_RD_AGE_CAP;
+    sched_cfg.wr_age_cap <= RST_WR_AGE_CAP;
+    worst = 0;
+    foreach (probe_samples[k]) if (probe_samples[k] > worst) worst = probe_samples[k];
+    $display("age cap, %s: worst %0d cycles from the cap to the column command, bound %0d",
+             name, worst + 1 - cap, age_bound());
+    if (probe_drain) fail("a write drain ran while an age-cap probe waited");
+    if (probe_aged_peak > 1) fail("entries other than the probe aged while it waited");
+    if (worst + 1 - cap > age_bound()) fail("aged row miss over the specification's bound");
+  endtask
+
+  // Latency-class reads to a closed bank of a rank whose open rows take a
+  // stream of writes. Writes stop on the rank from the read's ACT, so the RD
+  // follows the ACT after tRCD and not after a write-to-read turnaround.
+  task automatic lat_write_hold();
+    epm_dram_addr_t dram;
+    longint         worst;
+    int             bound;
+    drain_traffic();
+    repeat (100) @(posedge clk);
+    stream_mode   = 1'b1;
+    stream_bg     = 1;
+    stream_groups = BANK_GROUPS - 1;
+    stream_depth  = 20;
+    p_alloc       = 100;
+    p_write       = 100;
+    p_lat         = 0;
+    free_min      = 2;
+    free_max      = 4;
+    hold_writes   = 0;
+    hold_act_at   = -1;
+    hold_gaps.delete();
+    repeat (300) @(posedge clk);
+    hold_on = 1'b1;
+    for (int k = 0; k < 16; k++) begin
+      dram     = '0;
+      dram.row = ROW_W'(17'h1800 + k);
+      dram.col = COL_W'(k);
+      forced.push_back(dram);
+      while (hold_gaps.size() <= k) @(posedge clk);
+      repeat (int'($urandom_range(30, 8))) @(posedge clk);
+    end
+    hold_on     = 1'b0;
+    stream_mode = 1'b0;
+    drain_traffic();
+    free_min = 8;
+    free_max = 60;
+    worst    = 0;
+    foreach (hold_gaps[k]) if (hold_gaps[k] > worst) worst = hold_gaps[k];
+    bound = (int'(timing.t_rcd) + SLOTS - 1) / SLOTS + 5;
+    $display("write hold: %0d latency-class reads, ACT to RD at most %0d cycles (bound %0d), %0d writes between",
+             hold_gaps.size(), worst, bound, hold_writes);
+    if (hold_writes != 0) fail("writes issued on the rank between a latency-class ACT and its RD");
+    if (worst > bound) fail("latency-class RD later than tRCD after its ACT beside a write stream");
+  endtask
+
   // Idle wait of a latency-class read to a closed bank, allocate to RD
 
   task automatic idle_latency();
@@ -1251,6 +1446,16 @@ module tb_epm_sched;
     idle_wait      = 0;
     latency_missed = 1'b0;
     steer_on       = 1'b0;
+    stream_mode    = 1'b0;
+    stream_bg      = 0;
+    stream_groups  = 1;
+    stream_depth   = N;
+    next_probe     = 1'b0;
+    probe_aged_peak = 0;
+    probe_drain    = 1'b0;
+    hold_on        = 1'b0;
+    hold_act_at    = -1;
+    hold_writes    = 0;
     for (int e = 0; e < N; e++) begin
       rd_entry[e] = '{default: 0};
       wr_entry[e] = '{default: 0};
@@ -1317,6 +1522,11 @@ module tb_epm_sched;
       $display("TEST PASSED");
       $finish;
     end
+
+    // Age caps and the write hold around latency-class reads
+    age_cap("read behind write hits", 1'b0);
+    age_cap("write behind read hits", 1'b1);
+    lat_write_hold();
 
     // Column rate on row hits
     measure_rate();
