@@ -174,6 +174,8 @@ package epm_pkg;
     logic                  uncleared;
     // Read of the line of the last write of its host and class, set at pool entry
     logic                  same_line;
+    // Decoded before a Release or Reassign of its extent, set in the pool
+    logic                  stale;
     // Host address bits 47:28, for error capture after decode
     logic [HOST_EXT_W-1:0] haddr_high;
   } epm_dec_req_t;

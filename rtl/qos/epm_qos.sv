@@ -19,6 +19,10 @@ module epm_qos
     input epm_line_t    [NLANES-1:0] i_req_data,
     input logic         [NLANES-1:0] i_lane_flush,
 
+    // Release or Reassign draining, and its extent
+    input logic           i_release_pending,
+    input epm_extent_id_t i_release_extent,
+
     // Background sources
     input  logic         i_clr_valid,
     input  epm_dec_req_t i_clr_req,
@@ -121,6 +125,25 @@ module epm_qos
     end
   end
 
+  // ---- Stale requests ----
+  // The drain epoch flips after the extent shows Draining, and a request
+  // decoded after that gets ACCESS at decode. Every host request of the extent
+  // still in the pool at the flip was decoded before the command, so it is
+  // marked and gets ACCESS at stage B, even if the extent is handed back to
+  // its host before the request is granted.
+  logic release_pending_r;
+  logic stale_mark;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      release_pending_r <= 1'b0;
+    end else begin
+      release_pending_r <= i_release_pending;
+    end
+  end
+
+  assign stale_mark = i_release_pending && !release_pending_r;
+
   // ---- Pools ----
   logic         [QUEUES-1:0]                  head_valid;
   logic         [QUEUES-1:0][     SLOT_W-1:0] head_slot;
@@ -153,6 +176,8 @@ module epm_qos
         .i_req          (pool_req[pool*POOL_LANES+:POOL_LANES]),
         .i_req_data     (i_req_data[pool*POOL_LANES+:POOL_LANES]),
         .i_bypass       (bypass[pool*POOL_LANES+:POOL_LANES]),
+        .i_stale_mark   (stale_mark),
+        .i_stale_extent (i_release_extent),
         .o_head_valid   (head_valid[pool*POOL_QUEUES+:POOL_QUEUES]),
         .o_head_slot    (head_slot[pool*POOL_QUEUES+:POOL_QUEUES]),
         .o_head_sc      (head_sc[pool*POOL_QUEUES+:POOL_QUEUES]),
@@ -206,6 +231,8 @@ module epm_qos
       line = {arrive_req[lane].sc, arrive_req[lane].dram};
 
       pool_req[lane] = arrive_req[lane];
+      pool_req[lane].stale = arrive_req[lane].stale ||
+          (stale_mark && (arrive_req[lane].extent == i_release_extent));
       pool_req[lane].same_line = !arrive_req[lane].is_write && last_valid_nxt[queue] &&
           (last_line_nxt[queue] == line);
       if (i_req_valid[lane] && arrive_req[lane].is_write) begin
@@ -468,11 +495,13 @@ module epm_qos
   logic           [QUEUES-1:0]                               head_same_line;
   epm_extent_id_t [NPOOLS-1:0][POOL_SLOTS-1:0]               slot_extent;
   logic           [NPOOLS-1:0][POOL_SLOTS-1:0][REGION_W-1:0] slot_region;
+  logic           [NPOOLS-1:0][POOL_SLOTS-1:0]               slot_stale;
 
   for (genvar pool = 0; pool < NPOOLS; pool++) begin : g_slot_region
     for (genvar slot = 0; slot < POOL_SLOTS; slot++) begin : g_slot
       assign slot_extent[pool][slot] = pool_header[pool][slot].extent;
       assign slot_region[pool][slot] = pool_header[pool][slot].region;
+      assign slot_stale[pool][slot]  = pool_header[pool][slot].stale;
     end
   end
 
@@ -495,6 +524,7 @@ module epm_qos
       .i_pool_flush  (pool_flush),
       .i_slot_extent (slot_extent),
       .i_slot_region (slot_region),
+      .i_slot_stale  (slot_stale),
       .i_clear_active(i_clear_active),
       .i_clear_extent(i_clear_extent),
       .i_clear_done  (i_clear_done),

@@ -26,6 +26,7 @@ module epm_qos_hold
     // Extent and region of every pool slot
     input epm_extent_id_t [NPOOLS-1:0][POOL_SLOTS-1:0]               i_slot_extent,
     input logic           [NPOOLS-1:0][POOL_SLOTS-1:0][REGION_W-1:0] i_slot_region,
+    input logic           [NPOOLS-1:0][POOL_SLOTS-1:0]               i_slot_stale,
 
     // Clear engine
     input  logic            [CLEAR_SLOTS-1:0] i_clear_active,
@@ -56,6 +57,7 @@ module epm_qos_hold
   logic           [QUEUES-1:0]             park_left;
   logic           [QUEUES-1:0]             queue_flush;
   logic           [QUEUES-1:0]             park_release;
+  logic           [QUEUES-1:0]             park_stale;
 
   for (genvar q = 0; q < QUEUES; q++) begin : g_take
     assign queue_flush[q] = i_pool_flush[i_queue_pool[q]];
@@ -109,7 +111,7 @@ module epm_qos_hold
 
   assign release_hold = demand_valid_r && ((i_clear_done.valid &&
       (i_clear_done.extent == demand_extent_r) && (i_clear_done.region == demand_region_r)) ||
-      !in_slot);
+      !in_slot || park_stale[demand_queue_r]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -127,8 +129,9 @@ module epm_qos_hold
     end
   end
 
-  // A Release or Reassign takes a clearing extent out of its slot, so every
-  // write parked on it goes back to stage B for the ownership check.
+  // A Release or Reassign takes a clearing extent out of its slot or marks its
+  // pool slots stale, so every write parked on it goes back to stage B for the
+  // ownership check. A Reassign of a clearing extent keeps the slot.
   for (genvar q = 0; q < QUEUES; q++) begin : g_park
     always_comb begin
       park_in_slot[q] = 1'b0;
@@ -138,7 +141,8 @@ module epm_qos_hold
       end
     end
 
-    assign park_left[q] = park_valid_r[q] && !park_in_slot[q];
+    assign park_stale[q] = i_slot_stale[i_queue_pool[q]][park_slot_r[q]];
+    assign park_left[q] = park_valid_r[q] && (!park_in_slot[q] || park_stale[q]);
     assign park_release[q] = (release_hold && (int'(demand_queue_r) == q)) || park_left[q];
 
     always_ff @(posedge i_clk) begin

@@ -24,6 +24,10 @@ module epm_qos_pool
     input epm_line_t    [LANES-1:0] i_req_data,
     input logic         [LANES-1:0] i_bypass,
 
+    // Headers of a released extent marked stale
+    input logic           i_stale_mark,
+    input epm_extent_id_t i_stale_extent,
+
     // Queue heads
     output logic [QUEUES-1:0]              o_head_valid,
     output logic [QUEUES-1:0][ SLOT_W-1:0] o_head_slot,
@@ -137,7 +141,13 @@ module epm_qos_pool
   // ---- Slot headers ----
   epm_dec_req_t header_r[BANK_SLOTS];
 
+  // An arrival brings its own stale bit, so only older headers are marked.
   always_ff @(posedge i_clk) begin
+    for (int entry = 0; entry < BANK_SLOTS; entry++) begin
+      if (i_stale_mark && (header_r[entry].extent == i_stale_extent)) begin
+        header_r[entry].stale <= 1'b1;
+      end
+    end
     for (int lane = 0; lane < LANES; lane++) begin
       if (arrive[lane]) begin
         header_r[arrive_index[lane]] <= i_req[lane];

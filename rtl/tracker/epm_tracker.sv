@@ -92,7 +92,7 @@ module epm_tracker
     assign host_request[k] = (i_adm_req[k].source == SRC_HOST);
     assign owner_ok[k]     = ((state == EXT_ACTIVE) || (state == EXT_CLEARING)) &&
         (owner == i_adm_req[k].host);
-    assign reject[k] = i_adm_valid[k] && host_request[k] && !owner_ok[k];
+    assign reject[k] = i_adm_valid[k] && host_request[k] && (!owner_ok[k] || i_adm_req[k].stale);
 
     always_comb begin
       zero_fill[k] = 1'b0;

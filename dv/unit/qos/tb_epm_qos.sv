@@ -26,6 +26,8 @@ module tb_epm_qos #(
   epm_dec_req_t    [     NLANES-1:0]             req;
   epm_line_t       [     NLANES-1:0]             req_data;
   logic            [     NLANES-1:0]             lane_flush;
+  logic                                          release_pending;
+  epm_extent_id_t                                release_extent;
   logic                                          clr_valid;
   epm_dec_req_t                                  clr_req;
   logic                                          clr_demand;
@@ -60,6 +62,8 @@ module tb_epm_qos #(
       .i_req         (req),
       .i_req_data    (req_data),
       .i_lane_flush  (lane_flush),
+      .i_release_pending(release_pending),
+      .i_release_extent (release_extent),
       .i_clr_valid   (clr_valid),
       .i_clr_req     (clr_req),
       .i_clr_demand  (clr_demand),
@@ -417,8 +421,30 @@ module tb_epm_qos #(
     end
   endtask
 
+  // ---- Release of an extent ----
+  // The epoch flip of a Release is driven at the same edge as the arrivals,
+  // and its cycle is labelled like theirs.
+  bit release_rise;
+  int release_hold_cycles;
+  int stale_label = -1;
+  int stale_extent = -1;
+  int stale_grants;
+
+  task automatic drive_release();
+    if (release_rise) begin
+      release_rise    = 1'b0;
+      release_pending = 1'b1;
+      stale_label     = int'(cycle) + 1;
+    end else if (release_hold_cycles > 0) begin
+      release_hold_cycles--;
+    end else begin
+      release_pending = 1'b0;
+    end
+  endtask
+
   always @(negedge clk) begin
     if (rst_n) begin
+      drive_release();
       drive_arrivals();
       drive_background();
       drive_models();
@@ -536,8 +562,18 @@ module tb_epm_qos #(
           fail($sformatf("granted request %0d fields differ from the arrival", r.id));
         end
         if (r.is_write && adm_data[k] != r.data) fail($sformatf("write %0d data differs", r.id));
-        if (r.held && !hold_released(r))
+        if (r.held && !hold_released(r) && !got.stale)
           fail($sformatf("held write %0d granted before its region was cleared", r.id));
+
+        // Requests of a released extent queued when its epoch flipped are
+        // stale. Those fetched in the flip cycle or the next may be either.
+        if (r.fields.extent == 9'(stale_extent) && r.arrival <= stale_label) begin
+          if (!got.stale && int'(cycle) >= stale_label + 2)
+            fail($sformatf("request %0d of released extent %0d not marked stale", r.id, stale_extent));
+        end else if (got.stale) begin
+          fail($sformatf("request %0d marked stale without a release of its extent", r.id));
+        end
+        if (got.stale) stale_grants++;
         if (r.is_write) begin
           // One write a cycle from any pool bank
           for (int other = 0; other < k; other++) begin
@@ -724,6 +760,10 @@ module tb_epm_qos #(
     req               = '0;
     req_data          = '0;
     lane_flush        = '0;
+    release_pending   = 1'b0;
+    release_extent    = '0;
+    release_rise      = 1'b0;
+    release_hold_cycles = 0;
     clr_valid         = 1'b0;
     clr_req           = '0;
     clr_demand        = 1'b0;
@@ -1045,6 +1085,71 @@ module tb_epm_qos #(
            queue_of[0][CLASS_BW].size()
            ));
     clear_active[0] = 1'b0;
+    host_enable = '1;
+    drain(5000);
+
+    // ---- Stale requests ----
+    // Requests of host 0 (extent 100) and host 1 (extent 101) wait in the pool
+    // while the tracker is full, behind a write of host 0 parked on extent
+    // 100. A Release of extent 100 flips the epoch, and one more request of
+    // host 0 arrives in the flip cycle itself: it was decoded in the cycle
+    // before, the last one that can see the extent still owned. Every request
+    // of extent 100 queued up to the flip, that one and the parked write
+    // included, must reach stage B stale, and the parked write must come back
+    // although its clear slot stays. Host 1 and a later arrival of host 0 must
+    // not be stale.
+    note_phase("stale requests");
+    wait (free_due.size() == 0);
+    traffic(0, 0, 0);
+    host_enable = '0;
+    host_enable[1:0] = 2'b11;
+    qos_host[0].credits_bw = 6'd8;
+    qos_host[1].credits_bw = 6'd8;
+    reset_credits(0);
+    reset_credits(1);
+    tracker_frozen = 1'b1;
+    wait_cycles(2);
+    held_read  = free_model_read[0];
+    held_write = free_model_write[0];
+    free_model_read[0]  = 0;
+    free_model_write[0] = 0;
+    grants_before = grants_total;
+    clear_active[0] = 1'b1;
+    clear_extent[0] = 9'(100);
+    uncleared_pct   = 100;
+    shot(0, 0, CLASS_BW, 1'b1, 0);
+    wait_cycles(2);
+    uncleared_pct = 0;
+    for (int i = 0; i < 3; i++) begin
+      shot(0, 0, CLASS_BW, 1'b0, 0);
+      shot(1, 1, CLASS_BW, 1'b0, 0);
+      wait_cycles(2);
+    end
+    wait_cycles(10);
+    stale_extent        = 100;
+    release_extent      = 9'(100);
+    release_rise        = 1'b1;
+    release_hold_cycles = 20;
+    shot(0, 0, CLASS_BW, 1'b0, 0);
+    wait_cycles(30);
+    shot(0, 0, CLASS_BW, 1'b0, 0);
+    wait_cycles(10);
+    if (grants_total != grants_before)
+      fail("requests of the stale phase admitted while the tracker was full");
+    stale_grants = 0;
+    free_model_read[0]  = held_read;
+    free_model_write[0] = held_write;
+    tracker_frozen = 1'b0;
+    wait_cycles(100);
+    if (queue_of[0][CLASS_BW].size() != 0 || queue_of[1][CLASS_BW].size() != 0)
+      fail("requests of the stale phase not admitted");
+    if (stale_grants != 5)
+      fail($sformatf("%0d stale grants, expected the parked write and four reads", stale_grants));
+    $display("tb_epm_qos: %0d requests of the released extent reached stage B stale", stale_grants);
+    clear_active[0] = 1'b0;
+    default_settings();
+    reset_credits(0);
+    reset_credits(1);
     host_enable = '1;
     drain(5000);
 
