@@ -305,6 +305,7 @@ module epm_clear_engine
       out_req_r.region     <= cursor.region;
       out_req_r.uncleared  <= 1'b0;
       out_req_r.same_line  <= 1'b0;
+      out_req_r.stale      <= 1'b0;
       out_req_r.haddr_high <= '0;
     end
   end
