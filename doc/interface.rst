@@ -1062,8 +1062,9 @@ aged request may then precharge the row. Only latency-class reads, refresh,
 firmware commands and older aged requests go ahead of an aged request.
 
 An aged request is served within a bound when, while it waits, it is the only
-aged request of its subchannel, no latency-class read of its rank is queued, no
-write drain runs, refresh is not enabled and the firmware queue is empty. Its RD or WR then issues at most
+aged request of its subchannel, no latency-class read to its DRAM rank is queued,
+no write drain runs, refresh is not enabled and the firmware queue is empty. Its
+RD or WR then issues at most
 
   ``T_AGE = ceil((max(tRAS, tRTP, CWL + 8 + tWR) + tRP + tRCD + tFAW) / 4) + 24``
 
