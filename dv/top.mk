@@ -91,8 +91,6 @@ direct_random_dune_ARGS  := +test=random +verilator+seed+4404 $(TOP_RUN)
 TOP_TESTS += direct_reset_core
 direct_reset_core_BUILD := direct
 direct_reset_core_ARGS  := +test=reset_core +verilator+seed+5505 $(TOP_RUN)
-# Known failure: the load-hint check reports hint 0 where its bounds from the ports give 1 to 3, after a reset; not yet decided whether the check's view of the pool after a reset or the design is wrong
-direct_reset_core_XFAIL := 1
 
 TOP_TESTS += direct_reset_host
 direct_reset_host_BUILD := direct

@@ -63,6 +63,12 @@ package epm_scoreboard_pkg;
     realtime at;
   } epm_hint_rec_t;
 
+  // Request that passes checks 1 to 6, and the extent that check 7 reads
+  typedef struct {
+    realtime sent;
+    int      extent;
+  } epm_hint_sent_t;
+
   // Pool level of section 12.3 for Q requests against C credits
   function automatic int pool_level(input int queued, input int credits);
     if (queued > 0 && 4 * queued >= 3 * credits) return 3;
@@ -88,7 +94,7 @@ package epm_scoreboard_pkg;
     int              credit_cap  [MAX_HOSTS][2];
     int              sent_all    [MAX_HOSTS][2];
     int              sent_early  [MAX_HOSTS][2];
-    realtime         sent_ok     [MAX_HOSTS][2][$];
+    epm_hint_sent_t  sent_ok     [MAX_HOSTS][2][$];
     int              credits_seen[MAX_HOSTS][2];
     int              bw_last     [MAX_HOSTS];
     longint          token_sum   [MAX_HOSTS];
@@ -171,9 +177,9 @@ package epm_scoreboard_pkg;
     endfunction
 
     function void sent(input int host, input epm_class_e cls, input bit passes_decode,
-                       input bit is_read, input realtime at);
+                       input bit is_read, input int extent, input realtime at);
       sent_all[host][cls]++;
-      if (passes_decode) sent_ok[host][cls].push_back(at);
+      if (passes_decode) sent_ok[host][cls].push_back('{at, extent});
       if (passes_decode && is_read) reads_open++;
     endfunction
 
@@ -236,12 +242,25 @@ package epm_scoreboard_pkg;
                   tokens, tracker);
     endfunction
 
+    // A request answered ACCESS by check 7 at decode never enters the pool
+    // (section 2.5), so only a request whose host owned the extent over the
+    // whole span in which it may have been decoded counts as pooled. Its
+    // credit still comes back, so leaving it out errs low.
+    local function bit surely_pooled(input int host, input epm_hint_sent_t item);
+      bit ok;
+      bit refused;
+      model.access_window(item.extent, host, item.sent,
+                          item.sent + HINT_IN_CYCLES * CORE_PERIOD_PS, ok, refused);
+      return ok && !refused;
+    endfunction
+
     // Pool level from requests certainly pooled at now - out_cycles
     local function int lower_bound(input int host, input bit commit_near);
-      realtime at;
-      realtime adverts;
-      int      queued;
-      int      returned;
+      realtime        at;
+      realtime        adverts;
+      int             queued;
+      int             returned;
+      epm_hint_sent_t item;
       if (!up[host] || commit_near) return 0;
       at      = now - out_cycles(host) * CORE_PERIOD_PS;
       adverts = up_since[host] + (1.2 * port_total[host] + HINT_OUT_CYCLES) * CORE_PERIOD_PS;
@@ -249,9 +268,9 @@ package epm_scoreboard_pkg;
       queued = 0;
       for (int cls = 0; cls < 2; cls++) begin
         while (sent_ok[host][cls].size() != 0 &&
-               sent_ok[host][cls][0] <= at - HINT_IN_CYCLES * CORE_PERIOD_PS) begin
-          void'(sent_ok[host][cls].pop_front());
-          sent_early[host][cls]++;
+               sent_ok[host][cls][0].sent <= at - HINT_IN_CYCLES * CORE_PERIOD_PS) begin
+          item = sent_ok[host][cls].pop_front();
+          if (surely_pooled(host, item)) sent_early[host][cls]++;
         end
         returned = credits_seen[host][cls] - credit_cap[host][cls];
         if (sent_early[host][cls] > returned) queued += sent_early[host][cls] - returned;
@@ -466,14 +485,15 @@ package epm_scoreboard_pkg;
       // Checks 1 to 4
       if (item.decode.malformed || inflight[item.host][req.tag] != null) begin
         malformed[item.host][req.tag].push_back(item);
-        hints.sent(item.host, req.cls, 1'b0, 1'b0, req.sent);
+        hints.sent(item.host, req.cls, 1'b0, 1'b0, 0, req.sent);
         return;
       end
 
       // Checks 5 to 7
       inflight[item.host][req.tag] = item;
       item.decode_error = !item.decode.hit || item.decode.past_end;
-      hints.sent(item.host, req.cls, !item.decode_error, req.opcode == OPC_READ, req.sent);
+      hints.sent(item.host, req.cls, !item.decode_error, req.opcode == OPC_READ,
+                 int'(item.decode.extent), req.sent);
       if (item.decode_error) return;
       // A write that may still be refused, or that may reach an extent
       // being added while it is on its way, is recorded as optional.

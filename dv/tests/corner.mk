@@ -43,14 +43,10 @@ direct_corner_drain_hit_ARGS  := +test=drain_hit +verilator+seed+3202 $(TOP_RUN)
 TOP_TESTS += direct_corner_reset_extent_core
 direct_corner_reset_extent_core_BUILD := direct
 direct_corner_reset_extent_core_ARGS  := +test=reset_extent_core +requests=2000 +verilator+seed+3203 $(TOP_RUN)
-# Known failure: the load-hint check reports hint 0 where its bounds from the ports give 1 to 3, after a reset; not yet decided whether the check's view of the pool after a reset or the design is wrong
-direct_corner_reset_extent_core_XFAIL := 1
 
 TOP_TESTS += direct_corner_reset_extent_host
 direct_corner_reset_extent_host_BUILD := direct
 direct_corner_reset_extent_host_ARGS  := +test=reset_extent_host +requests=2000 +verilator+seed+3204 $(TOP_RUN)
-# Known failure: the load-hint check reports hint 0 where its bounds from the ports give 1 to 3, after a reset; not yet decided whether the check's view of the pool after a reset or the design is wrong
-direct_corner_reset_extent_host_XFAIL := 1
 
 TOP_TESTS += switched_corner_reset_extent_core
 switched_corner_reset_extent_core_BUILD := switched
