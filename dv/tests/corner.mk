@@ -106,8 +106,6 @@ direct_corner_sched_age_refresh_XFAIL := 1
 TOP_TESTS += direct_corner_sched_drain
 direct_corner_sched_drain_BUILD := direct
 direct_corner_sched_drain_ARGS  := +test=sched_drain +refresh=0 +verilator+seed+3503 $(TOP_RUN)
-# Known failure: 567 cycles at WR_HIGH + 2 or more against 150, with all 64 writes in one bank group at one per tCCD_L_WR (12 cycles)
-direct_corner_sched_drain_XFAIL := 1
 
 TOP_TESTS += direct_corner_page_close
 direct_corner_page_close_BUILD := direct

@@ -1873,45 +1873,89 @@ package epm_tests_corner_pkg;
   endclass
 
   // ==========================================================================
-  // Scheduler: write drain starts at the high watermark
+  // Scheduler: write drain between the watermarks
   // ==========================================================================
 
+  // Two hosts stream row hits to bank groups 0 and 1 of subchannel 0, so a RD
+  // is allowed in nearly every cycle and tRTW keeps every write out until the
+  // drain starts (section 12.4). The writes are spread over bank groups 2 to 7,
+  // one region each, so that tCCD_L_WR (12 cycles) does not hold a drain below
+  // one write per two cycles. An earlier version sent every write to one bank
+  // group, where no scheduler could drain faster than one write per tCCD_L_WR.
+  // MIN_RATE 0 keeps zero writes of the clear out of the queue while the reads
+  // run.
   class epm_test_sched_drain extends epm_corner_test;
+    localparam int WRITES       = 64;
+    localparam int WRITE_GAP    = 6;
+    localparam int DRAIN_CYCLES = 150;
+    localparam int SCHED_WRITES = 32;
+    // Writes sent and not yet queued: 14 cycles to the queue (section 12.4)
+    // at one write per WRITE_GAP cycles
+    localparam int ON_THE_WAY   = 3;
+
     function new(input epm_env env);
       super.new(env);
+    endfunction
+
+    // Host writes sent (most) or completed (least) and not issued at a time
+    local function int queued(input epm_host_req writes[$], input realtime issued[$],
+                              input realtime now, input bit most);
+      int count = 0;
+      foreach (writes[index]) begin
+        if ((most ? writes[index].sent : writes[index].answered) <= now && issued[index] >= now) begin
+          count++;
+        end
+      end
+      return count;
     endfunction
 
     virtual task run();
       int             high;
       int             low;
+      int             regions[$];
       epm_host_req    writes[$];
       epm_dram_addr_t drams[$];
       realtime        issued[$];
-      realtime        step;
-      realtime        start;
-      realtime        stop;
+      realtime        first;
       realtime        above;
       realtime        longest;
-      int             occupancy;
+      realtime        settled;
+      bit             host_write;
+      int             zero_writes;
+      int             at_first;
+      int             lowest;
       int             peak;
+      int             region;
       high = 16;
       low  = 4;
       early_write(REG_SCHED0, {18'h0, 6'(low), 2'h0, 6'(high)});
+      early_write(REG_CLEAR_RATE, 32'h0);
       use_queues();
       bring_up_early();
-      foreach (env.mem_hosts[index]) clear_regions(mem(index), '{0});
+      regions = '{2, 3, 4, 5, 6, 7};
+      clear_regions(mem(0), regions);
+      clear_regions(mem(1), '{0});
+      clear_regions(mem(2), '{1});
 
-      // Two hosts keep subchannel 0 full of reads while a third writes
+      // A demand write completes once the zero writes of its region have been
+      // admitted, and a full write queue of them may still be waiting for
+      // tCCD_L_WR in one bank group.
+      env.wait_cycles(SCHED_WRITES * 12 + 100);
+
+      // Row hits on subchannel 0 while a third host writes
       for (int count = 0; count < 500; count++) begin
-        void'(send(mem(1), OPC_READ, CLASS_BW, bank_line(0, 0, random.range(0, 3), random.range(0, 63))));
-        void'(send(mem(2), OPC_READ, CLASS_BW, bank_line(0, 0, random.range(0, 3), random.range(0, 63))));
+        void'(send(mem(1), OPC_READ, CLASS_BW, bank_line(0, 0, 0, random.range(0, 63))));
+        void'(send(mem(2), OPC_READ, CLASS_BW, bank_line(1, 0, 0, random.range(0, 63))));
       end
       env.wait_cycles(200);
       start_watch();
-      for (int count = 0; count < 64; count++) begin
-        writes.push_back(send(mem(0), OPC_WRITE, CLASS_BW, bank_line(0, 0, count % 4, count / 4 + 16 * (count % 4) % 64)));
+      for (int count = 0; count < WRITES; count++) begin
+        region = regions[count % regions.size()];
+        writes.push_back(send(mem(0), OPC_WRITE, CLASS_BW,
+                              bank_line(region, 0, count / regions.size() % 4,
+                                        count / (4 * regions.size()))));
         drams.push_back(own_dram(mem(0), writes[count].addr));
-        env.wait_cycles(3);
+        env.wait_cycles(WRITE_GAP);
       end
       wait_all();
       stop_watch();
@@ -1931,28 +1975,61 @@ package epm_tests_corner_pkg;
         end
         if (issued[index] == NEVER) epm_log::error({writes[index].text(), " never reached the PHY"});
       end
+      first = NEVER;
+      foreach (issued[index]) if (issued[index] < first) first = issued[index];
+      if (first == NEVER) begin
+        env.finish();
+        return;
+      end
 
-      // Completed but not issued host writes undercount the queue, so a
-      // long stretch above the high watermark is a drain that never began.
-      start   = writes[0].sent;
-      stop    = env.sb.last_response;
-      step    = CORE_PERIOD_PS;
+      // Zero writes queued before the reads began and issued in the drain
+      zero_writes = 0;
+      foreach (events[event_index]) begin
+        if (events[event_index].sc != 0 || events[event_index].cmd.cmd != CMD_WR ||
+            events[event_index].at < first ||
+            events[event_index].at > first + DRAIN_CYCLES * CORE_PERIOD_PS) begin
+          continue;
+        end
+        host_write = 1'b0;
+        foreach (writes[index]) if (issued[index] == events[event_index].at) host_write = 1'b1;
+        if (!host_write) zero_writes++;
+      end
+
+      // The first write goes in the first drain, which starts at WR_HIGH
+      // queued writes and runs until WR_LOW or fewer are left.
+      at_first = queued(writes, issued, first, 1'b1);
+      lowest   = WRITES;
+      settled  = NEVER;
+      for (realtime now = first; now <= first + DRAIN_CYCLES * CORE_PERIOD_PS; now += CORE_PERIOD_PS) begin
+        if (queued(writes, issued, now, 1'b1) < lowest) lowest = queued(writes, issued, now, 1'b1);
+        if (settled == NEVER && lowest <= low + ON_THE_WAY) settled = now;
+      end
+
+      // Completed writes are certainly queued, and a drain must bring
+      // WR_HIGH + 2 of them down quickly.
       above   = 0.0;
       longest = 0.0;
       peak    = 0;
-      for (realtime now = start; now < stop; now += step) begin
-        occupancy = 0;
-        foreach (writes[index]) begin
-          if (writes[index].answered <= now && issued[index] > now) occupancy++;
-        end
-        if (occupancy > peak) peak = occupancy;
-        if (occupancy >= high + 2) above += step;
+      for (realtime now = writes[0].sent; now < env.sb.last_response; now += CORE_PERIOD_PS) begin
+        if (queued(writes, issued, now, 1'b0) > peak) peak = queued(writes, issued, now, 1'b0);
+        if (queued(writes, issued, now, 1'b0) >= high + 2) above += CORE_PERIOD_PS;
         else above = 0.0;
         if (above > longest) longest = above;
       end
-      epm_log::info($sformatf("host writes completed and not issued: peak %0d, longest stretch at WR_HIGH + 2 or more %.1f cycles (WR_HIGH %0d, WR_LOW %0d)",
+
+      epm_log::info($sformatf("first host WR with at most %0d host writes and %0d zero writes queued; fewest sent and not issued within %0d cycles: %0d%s; most completed and not issued %0d, longest stretch at WR_HIGH + 2 or more %.1f cycles (WR_HIGH %0d, WR_LOW %0d)",
+                              at_first, zero_writes, DRAIN_CYCLES, lowest,
+                              settled == NEVER ? "" :
+                              $sformatf(" after %.1f cycles", (settled - first) / CORE_PERIOD_PS),
                               peak, longest / CORE_PERIOD_PS, high, low));
-      if (longest > 150.0 * CORE_PERIOD_PS) begin
+      if (at_first + zero_writes < high) begin
+        epm_log::error("the first write went with fewer than WR_HIGH writes queued");
+      end
+      if (lowest > low + ON_THE_WAY) begin
+        epm_log::error($sformatf("the drain did not bring the writes down to WR_LOW within %0d cycles",
+                                 DRAIN_CYCLES));
+      end
+      if (longest > DRAIN_CYCLES * CORE_PERIOD_PS) begin
         epm_log::error("writes stayed above the high watermark without draining");
       end
       env.finish();
