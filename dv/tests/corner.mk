@@ -110,8 +110,6 @@ direct_corner_sched_drain_ARGS  := +test=sched_drain +refresh=0 +verilator+seed+
 TOP_TESTS += direct_corner_page_close
 direct_corner_page_close_BUILD := direct
 direct_corner_page_close_ARGS  := +test=page_close +refresh=0 +verilator+seed+3502 $(TOP_RUN)
-# Known failure: background clear writes to other rows of the same bank close the page between reads, so no read of the row-hit stream finds it open
-direct_corner_page_close_XFAIL := 1
 
 # ---- Error log ----
 TOP_TESTS += direct_corner_error_log

@@ -1404,24 +1404,47 @@ package epm_tests_corner_pkg;
   endclass
 
   // ==========================================================================
-  // Scheduler: adaptive page close
+  // Scheduler: page close
   // ==========================================================================
 
+  // Section 12.4 closes a row by auto-precharge when no other queued request
+  // hits it at the pick, so a row-hit stream keeps its page only while the
+  // next hit is already queued. An earlier version sent one read at a time and
+  // expected the adaptive timer to keep the row open, which that rule never
+  // allows. The test now checks the auto-precharge rule on a deep row-hit
+  // stream and on lone reads to alternating rows. The page timer is not reached
+  // by either stream.
   class epm_test_page_close extends epm_corner_test;
+    localparam int HIT_READS   = 60;
+    localparam int HIT_DEPTH   = 16;
+    localparam int LONE_READS  = 30;
+    // A read is queued 14 cycles after its message (section 12.4), and its
+    // pick is two cycles ahead of the RD.
+    localparam int QUEUED_CYCLES = 16;
+
     function new(input epm_env env);
       super.new(env);
     endfunction
 
+    local function int outstanding(input epm_host_req reads[$]);
+      int count = 0;
+      foreach (reads[index]) if (reads[index].port < 0 || req_item(reads[index]) != null) count++;
+      return count;
+    endfunction
+
     virtual task run();
       epm_host_req    reads[$];
-      epm_host_req    req;
+      epm_dram_addr_t drams[$];
+      realtime        issued[$];
+      bit             ap[$];
+      int             phase[$];
       epm_dram_addr_t dram;
-      realtime        previous_rd;
-      int             hits;
-      int             early;
-      int             counted;
-      bit             act_seen;
-      bit             closed;
+      bit             must_keep;
+      bit             may_keep;
+      int             kept[2];
+      int             closed[2];
+      int             acts[2];
+      int             wrong;
       early_write(REG_PAGE, {15'h0, 1'b1, 8'd64, 8'd8});
       use_queues();
       bring_up_early();
@@ -1429,60 +1452,81 @@ package epm_tests_corner_pkg;
       dram = own_dram(mem(0), bank_line(0, 0, 0, 0));
       start_watch();
 
-      // Row hits: the page stays open between reads
-      for (int index = 0; index < 40; index++) begin
-        req = send(mem(0), OPC_READ, CLASS_BW, bank_line(0, 0, 0, index));
-        reads.push_back(req);
-        wait_answer(req);
+      // Row hits, HIT_DEPTH in flight
+      for (int index = 0; index < HIT_READS; index++) begin
+        while (outstanding(reads) >= HIT_DEPTH) env.wait_cycles(1);
+        reads.push_back(send(mem(0), OPC_READ, CLASS_BW, bank_line(0, 0, 0, index)));
+        phase.push_back(0);
+        env.wait_cycles(1);
+      end
+      foreach (reads[index]) wait_answer(reads[index]);
+      env.wait_cycles(100);
+
+      // Lone reads to alternating rows of the same bank
+      for (int index = 0; index < LONE_READS; index++) begin
+        reads.push_back(send(mem(0), OPC_READ, CLASS_BW, index % 2 ? bank_line(16, 0, 1, index) :
+                                                                     bank_line(0, 0, 0, index)));
+        phase.push_back(1);
+        wait_answer(reads[$]);
         env.wait_cycles(5);
       end
-      hits    = 0;
-      counted = 0;
-      for (int index = 10; index < 40; index++) begin
-        act_seen = 1'b0;
+      env.wait_cycles(100);
+      stop_watch();
+
+      // RD of every read
+      foreach (reads[index]) begin
+        drams.push_back(own_dram(mem(0), reads[index].addr));
+        issued.push_back(NEVER);
+        ap.push_back(1'b0);
         foreach (events[event_index]) begin
-          if (events[event_index].sc == 0 && events[event_index].cmd.cmd == CMD_ACT &&
-              at_bank(events[event_index].cmd, dram) &&
-              events[event_index].at > reads[index - 1].answered &&
-              events[event_index].at < reads[index].answered) begin
-            act_seen = 1'b1;
+          if (events[event_index].sc == 0 && events[event_index].cmd.cmd == CMD_RD &&
+              at_bank(events[event_index].cmd, drams[index]) &&
+              events[event_index].cmd.row == drams[index].row &&
+              events[event_index].cmd.col == drams[index].col &&
+              events[event_index].at >= reads[index].sent) begin
+            issued[index] = events[event_index].at;
+            ap[index]     = events[event_index].cmd.ap;
+            break;
           end
         end
-        counted++;
-        if (!act_seen) hits++;
+        if (issued[index] == NEVER) epm_log::error({reads[index].text(), " never reached the PHY"});
+      end
+      acts = '{0, 0};
+      foreach (events[event_index]) begin
+        if (events[event_index].sc == 0 && events[event_index].cmd.cmd == CMD_ACT &&
+            at_bank(events[event_index].cmd, dram)) begin
+          acts[events[event_index].at < reads[HIT_READS].sent ? 0 : 1]++;
+        end
       end
 
-      // Alternating rows: the page closes before the next read arrives
-      reads.delete();
-      for (int index = 0; index < 40; index++) begin
-        req = send(mem(0), OPC_READ, CLASS_BW, index % 2 ? bank_line(16, 0, 1, index) :
-                                                           bank_line(0, 0, 0, index));
-        reads.push_back(req);
-        wait_answer(req);
-        env.wait_cycles(5);
-      end
-      stop_watch();
-      early = 0;
-      for (int index = 10; index < 40; index++) begin
-        closed = 1'b0;
-        foreach (events[event_index]) begin
-          if (events[event_index].sc != 0 || !at_bank(events[event_index].cmd, dram)) continue;
-          if (events[event_index].at <= reads[index - 1].sent ||
-              events[event_index].at >= reads[index].sent) begin
-            continue;
-          end
-          if (events[event_index].cmd.cmd == CMD_PRE || events[event_index].cmd.cmd == CMD_PRESB ||
-              events[event_index].cmd.cmd == CMD_PREAB ||
-              (events[event_index].cmd.cmd == CMD_RD && events[event_index].cmd.ap)) begin
-            closed = 1'b1;
-          end
+      // Auto-precharge exactly when no other read to the row was queued
+      kept   = '{0, 0};
+      closed = '{0, 0};
+      wrong  = 0;
+      foreach (reads[index]) begin
+        if (issued[index] == NEVER) continue;
+        must_keep = 1'b0;
+        may_keep  = 1'b0;
+        foreach (reads[other]) begin
+          if (other == index || drams[other].row != drams[index].row) continue;
+          if (issued[other] <= issued[index]) continue;
+          if (reads[other].sent <= issued[index]) may_keep = 1'b1;
+          if (reads[other].sent + QUEUED_CYCLES * CORE_PERIOD_PS <= issued[index]) must_keep = 1'b1;
         end
-        if (closed) early++;
+        if (ap[index]) closed[phase[index]]++;
+        else kept[phase[index]]++;
+        if ((must_keep && ap[index]) || (!may_keep && !ap[index])) begin
+          wrong++;
+          epm_log::error($sformatf("%s: RD at %0t %s auto-precharge, while another read to the row was %s",
+                                   reads[index].text(), issued[index], ap[index] ? "with" : "without",
+                                   must_keep ? "queued" : "not yet sent"));
+        end
       end
-      epm_log::info($sformatf("row-hit stream: %0d of %0d reads found the row open; alternating rows: %0d of 30 found the bank closed ahead of the request",
-                              hits, counted, early));
-      if (hits < 24) epm_log::error("the adaptive timer closed a row-hit stream's page");
-      if (early < 15) epm_log::error("the adaptive timer kept a random stream's page open");
+      epm_log::info($sformatf("row-hit stream: %0d RD kept the row open, %0d closed it, %0d ACT; lone reads to alternating rows: %0d kept, %0d closed, %0d ACT; %0d RD against the auto-precharge rule",
+                              kept[0], closed[0], acts[0], kept[1], closed[1], acts[1], wrong));
+      if (kept[0] == 0 || closed[1] == 0) begin
+        epm_log::error("the streams did not reach both sides of the auto-precharge rule");
+      end
       env.finish();
     endtask
   endclass
