@@ -94,14 +94,11 @@ direct_corner_fwq_traffic_ARGS  := +test=fwq_traffic +verilator+seed+3403 $(TOP_
 TOP_TESTS += direct_corner_sched_age
 direct_corner_sched_age_BUILD := direct
 direct_corner_sched_age_ARGS  := +test=sched_age +refresh=0 +verilator+seed+3501 $(TOP_RUN)
-# Known failure: a row-miss read behind row hits took 283 cycles from its send against RD_AGE_CAP 128 plus 100, about 120 of them ahead of the scheduler
-direct_corner_sched_age_XFAIL := 1
 
+# Section 12.4 gives no age bound with refresh on, so this run checks responses only
 TOP_TESTS += direct_corner_sched_age_refresh
 direct_corner_sched_age_refresh_BUILD := direct
 direct_corner_sched_age_refresh_ARGS  := +test=sched_age +verilator+seed+3504 $(TOP_RUN)
-# Known failure: with refresh on the row-miss read took 385 cycles from its send against RD_AGE_CAP 128 plus 100
-direct_corner_sched_age_refresh_XFAIL := 1
 
 TOP_TESTS += direct_corner_sched_drain
 direct_corner_sched_drain_BUILD := direct

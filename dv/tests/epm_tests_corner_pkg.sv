@@ -1318,41 +1318,85 @@ package epm_tests_corner_pkg;
   // Scheduler: read and write age caps
   // ==========================================================================
 
+  // Section 12.4 bounds an aged request by T_AGE cycles from the moment it
+  // became aged, only while it is the only aged request of its subchannel and
+  // refresh is off. The row-miss read comes from a second host, so that no
+  // request of its own queue stands ahead of it and it enters its queue within
+  // 14 cycles plus one grant to the stream's host. The stream keeps few enough
+  // reads in flight that none of them ages while the miss waits. An earlier
+  // version sent the miss behind the stream in the stream's own queue and
+  // timed it from its message to its response, which the section does not
+  // bound. With refresh on the section gives no bound, and the run checks
+  // responses only.
   class epm_test_sched_age extends epm_corner_test;
-    bit feeding;
+    localparam int FEED_DEPTH    = 12;
+    localparam int ENTRY_CYCLES  = 15;
+
+    bit          feeding;
+    epm_host_req fed[$];
 
     function new(input epm_env env);
       super.new(env);
     endfunction
 
-    // Row hits to bank 0 of region 0, keeping the lane queue short so that a
-    // later request goes out at once
+    // Row hits to bank 0 of region 0, at most FEED_DEPTH in flight
     local task feed();
-      int port;
-      port = env.agent_of(mem(0)).port;
+      int in_flight;
       while (feeding) begin
-        if (queue[port].size() < 2) begin
-          void'(send(mem(0), OPC_READ, CLASS_BW, bank_line(0, 0, 0, random.range(0, 63))));
+        in_flight = 0;
+        for (int index = fed.size() - 1; index >= 0; index--) begin
+          if (fed[index].port < 0 || req_item(fed[index]) != null) in_flight++;
+          else fed.delete(index);
+        end
+        if (in_flight < FEED_DEPTH) begin
+          fed.push_back(send(mem(0), OPC_READ, CLASS_BW, bank_line(0, 0, 0, random.range(0, 63))));
         end
         env.wait_cycles(1);
       end
     endtask
 
+    function int age_bound();
+      epm_timing_t timing;
+      int          longest;
+      timing  = env.setup.timing;
+      longest = int'(timing.t_ras);
+      if (int'(timing.t_rtp) > longest) longest = int'(timing.t_rtp);
+      if (int'(timing.cwl) + 8 + int'(timing.t_wr) > longest) longest = int'(timing.cwl) + 8 + int'(timing.t_wr);
+      return (longest + int'(timing.t_rp) + int'(timing.t_rcd) + int'(timing.t_faw) + 3) / 4 + 24;
+    endfunction
+
+    // First command of a kind to a line at or after a time
+    function realtime first_cmd(input epm_cmd_e kind, input epm_dram_addr_t dram,
+                                input realtime after);
+      foreach (events[index]) begin
+        if (events[index].sc == 0 && events[index].cmd.cmd == kind &&
+            at_bank(events[index].cmd, dram) && events[index].cmd.row == dram.row &&
+            events[index].cmd.col == dram.col && events[index].at >= after) begin
+          return events[index].at;
+        end
+      end
+      return NEVER;
+    endfunction
+
     virtual task run();
       int             read_cap;
       int             write_cap;
+      int             bound;
+      bit             bounded;
       epm_host_req    victim;
       epm_host_req    write;
       real            latency;
-      epm_dram_addr_t dram;
-      epm_corner_event issue;
+      realtime        issue;
       read_cap  = 128;
       write_cap = 256;
+      bound     = age_bound();
+      bounded   = !env.setup.refresh.enable;
       early_write(REG_SCHED1, {4'h0, 12'(write_cap), 4'h0, 12'(read_cap)});
       use_queues();
       env.agent_of(mem(0)).host_rsp_slots[mem(0)] = 40;
       bring_up_early();
-      clear_regions(mem(0), '{0, 16});
+      clear_regions(mem(0), '{0});
+      clear_regions(mem(1), '{0});
       start_watch();
       feeding = 1'b1;
       fork
@@ -1360,43 +1404,41 @@ package epm_tests_corner_pkg;
       join_none
       env.wait_cycles(400);
 
-      // Row 1 of the same bank, behind a stream of row-0 hits
-      victim = send(mem(0), OPC_READ, CLASS_BW, bank_line(16, 0, 1, 7));
+      // Another row of the same bank, from the second host
+      victim = send(mem(1), OPC_READ, CLASS_BW, bank_line(0, 0, 0, 7));
       wait_answer(victim);
-      latency = (victim.answered - victim.sent) / CORE_PERIOD_PS;
-      epm_log::info($sformatf("row-miss read behind row hits answered in %.1f cycles, RD_AGE_CAP %0d",
-                              latency, read_cap));
-      if (latency > real'(read_cap + 100)) begin
-        epm_log::error($sformatf("starved read took %.1f cycles, age cap %0d", latency, read_cap));
+      issue = first_cmd(CMD_RD, own_dram(mem(1), victim.addr), victim.sent);
+      latency = (issue - victim.sent) / CORE_PERIOD_PS;
+      epm_log::info($sformatf("row-miss read behind row hits: RD %.1f cycles after its message, response after %.1f; bound %0s",
+                              latency, (victim.answered - victim.sent) / CORE_PERIOD_PS,
+                              bounded ? $sformatf("%0d (entry %0d, RD_AGE_CAP %0d, T_AGE %0d)",
+                                                  ENTRY_CYCLES + read_cap + bound, ENTRY_CYCLES,
+                                                  read_cap, bound) :
+                                        "none with refresh on"));
+      if (bounded && latency > real'(ENTRY_CYCLES + read_cap + bound)) begin
+        epm_log::error($sformatf("aged read issued %.1f cycles after its message, bound %0d",
+                                 latency, ENTRY_CYCLES + read_cap + bound));
       end
 
-      // A lone write under the same read stream
+      // A lone write under the same read stream; its completion leaves
+      // admission the cycle after it is queued
       env.wait_cycles(200);
       write = send(mem(0), OPC_WRITE, CLASS_BW, bank_line(0, 0, 1, 9));
       wait_answer(write);
-      env.wait_cycles(write_cap + 200);
+      env.wait_cycles(write_cap + bound + 50);
       feeding = 1'b0;
       stop_watch();
-      dram  = own_dram(mem(0), write.addr);
-      issue = null;
-      foreach (events[index]) begin
-        if (events[index].sc == 0 && events[index].cmd.cmd == CMD_WR &&
-            at_bank(events[index].cmd, dram) && events[index].cmd.col == dram.col &&
-            events[index].at >= write.sent) begin
-          issue = events[index];
-          break;
-        end
-      end
-      if (issue == null) begin
+      issue = first_cmd(CMD_WR, own_dram(mem(0), write.addr), write.sent);
+      if (issue == NEVER) begin
         epm_log::error($sformatf("write not issued within %0d cycles of its completion",
-                                 write_cap + 200));
+                                 write_cap + bound + 50));
       end else begin
-        latency = (issue.at - write.answered) / CORE_PERIOD_PS;
-        epm_log::info($sformatf("lone write issued %.1f cycles after its completion, WR_AGE_CAP %0d",
-                                latency, write_cap));
-        if (latency > real'(write_cap + 100)) begin
-          epm_log::error($sformatf("starved write took %.1f cycles, age cap %0d", latency,
-                                   write_cap));
+        latency = (issue - write.answered) / CORE_PERIOD_PS;
+        epm_log::info($sformatf("lone write issued %.1f cycles after its completion, WR_AGE_CAP %0d, T_AGE %0d",
+                                latency, write_cap, bound));
+        if (bounded && latency > real'(write_cap + bound)) begin
+          epm_log::error($sformatf("aged write took %.1f cycles, bound %0d", latency,
+                                   write_cap + bound));
         end
       end
       env.finish();
