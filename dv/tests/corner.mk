@@ -43,14 +43,10 @@ direct_corner_drain_hit_ARGS  := +test=drain_hit +verilator+seed+3202 $(TOP_RUN)
 TOP_TESTS += direct_corner_reset_extent_core
 direct_corner_reset_extent_core_BUILD := direct
 direct_corner_reset_extent_core_ARGS  := +test=reset_extent_core +requests=2000 +verilator+seed+3203 $(TOP_RUN)
-# Known failure: the load-hint check reports hint 0 where its bounds from the ports give 1 to 3, after a reset; not yet decided whether the check's view of the pool after a reset or the design is wrong
-direct_corner_reset_extent_core_XFAIL := 1
 
 TOP_TESTS += direct_corner_reset_extent_host
 direct_corner_reset_extent_host_BUILD := direct
 direct_corner_reset_extent_host_ARGS  := +test=reset_extent_host +requests=2000 +verilator+seed+3204 $(TOP_RUN)
-# Known failure: the load-hint check reports hint 0 where its bounds from the ports give 1 to 3, after a reset; not yet decided whether the check's view of the pool after a reset or the design is wrong
-direct_corner_reset_extent_host_XFAIL := 1
 
 TOP_TESTS += switched_corner_reset_extent_core
 switched_corner_reset_extent_core_BUILD := switched
@@ -98,26 +94,19 @@ direct_corner_fwq_traffic_ARGS  := +test=fwq_traffic +verilator+seed+3403 $(TOP_
 TOP_TESTS += direct_corner_sched_age
 direct_corner_sched_age_BUILD := direct
 direct_corner_sched_age_ARGS  := +test=sched_age +refresh=0 +verilator+seed+3501 $(TOP_RUN)
-# Known failure: a row-miss read behind row hits took 283 cycles from its send against RD_AGE_CAP 128 plus 100, about 120 of them ahead of the scheduler
-direct_corner_sched_age_XFAIL := 1
 
+# Section 12.4 gives no age bound with refresh on, so this run checks responses only
 TOP_TESTS += direct_corner_sched_age_refresh
 direct_corner_sched_age_refresh_BUILD := direct
 direct_corner_sched_age_refresh_ARGS  := +test=sched_age +verilator+seed+3504 $(TOP_RUN)
-# Known failure: with refresh on the row-miss read took 385 cycles from its send against RD_AGE_CAP 128 plus 100
-direct_corner_sched_age_refresh_XFAIL := 1
 
 TOP_TESTS += direct_corner_sched_drain
 direct_corner_sched_drain_BUILD := direct
 direct_corner_sched_drain_ARGS  := +test=sched_drain +refresh=0 +verilator+seed+3503 $(TOP_RUN)
-# Known failure: 567 cycles at WR_HIGH + 2 or more against 150, with all 64 writes in one bank group at one per tCCD_L_WR (12 cycles)
-direct_corner_sched_drain_XFAIL := 1
 
 TOP_TESTS += direct_corner_page_close
 direct_corner_page_close_BUILD := direct
 direct_corner_page_close_ARGS  := +test=page_close +refresh=0 +verilator+seed+3502 $(TOP_RUN)
-# Known failure: background clear writes to other rows of the same bank close the page between reads, so no read of the row-hit stream finds it open
-direct_corner_page_close_XFAIL := 1
 
 # ---- Error log ----
 TOP_TESTS += direct_corner_error_log

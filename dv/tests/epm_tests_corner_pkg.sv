@@ -1318,41 +1318,85 @@ package epm_tests_corner_pkg;
   // Scheduler: read and write age caps
   // ==========================================================================
 
+  // Section 12.4 bounds an aged request by T_AGE cycles from the moment it
+  // became aged, only while it is the only aged request of its subchannel and
+  // refresh is off. The row-miss read comes from a second host, so that no
+  // request of its own queue stands ahead of it and it enters its queue within
+  // 14 cycles plus one grant to the stream's host. The stream keeps few enough
+  // reads in flight that none of them ages while the miss waits. An earlier
+  // version sent the miss behind the stream in the stream's own queue and
+  // timed it from its message to its response, which the section does not
+  // bound. With refresh on the section gives no bound, and the run checks
+  // responses only.
   class epm_test_sched_age extends epm_corner_test;
-    bit feeding;
+    localparam int FEED_DEPTH    = 12;
+    localparam int ENTRY_CYCLES  = 15;
+
+    bit          feeding;
+    epm_host_req fed[$];
 
     function new(input epm_env env);
       super.new(env);
     endfunction
 
-    // Row hits to bank 0 of region 0, keeping the lane queue short so that a
-    // later request goes out at once
+    // Row hits to bank 0 of region 0, at most FEED_DEPTH in flight
     local task feed();
-      int port;
-      port = env.agent_of(mem(0)).port;
+      int in_flight;
       while (feeding) begin
-        if (queue[port].size() < 2) begin
-          void'(send(mem(0), OPC_READ, CLASS_BW, bank_line(0, 0, 0, random.range(0, 63))));
+        in_flight = 0;
+        for (int index = fed.size() - 1; index >= 0; index--) begin
+          if (fed[index].port < 0 || req_item(fed[index]) != null) in_flight++;
+          else fed.delete(index);
+        end
+        if (in_flight < FEED_DEPTH) begin
+          fed.push_back(send(mem(0), OPC_READ, CLASS_BW, bank_line(0, 0, 0, random.range(0, 63))));
         end
         env.wait_cycles(1);
       end
     endtask
 
+    function int age_bound();
+      epm_timing_t timing;
+      int          longest;
+      timing  = env.setup.timing;
+      longest = int'(timing.t_ras);
+      if (int'(timing.t_rtp) > longest) longest = int'(timing.t_rtp);
+      if (int'(timing.cwl) + 8 + int'(timing.t_wr) > longest) longest = int'(timing.cwl) + 8 + int'(timing.t_wr);
+      return (longest + int'(timing.t_rp) + int'(timing.t_rcd) + int'(timing.t_faw) + 3) / 4 + 24;
+    endfunction
+
+    // First command of a kind to a line at or after a time
+    function realtime first_cmd(input epm_cmd_e kind, input epm_dram_addr_t dram,
+                                input realtime after);
+      foreach (events[index]) begin
+        if (events[index].sc == 0 && events[index].cmd.cmd == kind &&
+            at_bank(events[index].cmd, dram) && events[index].cmd.row == dram.row &&
+            events[index].cmd.col == dram.col && events[index].at >= after) begin
+          return events[index].at;
+        end
+      end
+      return NEVER;
+    endfunction
+
     virtual task run();
       int             read_cap;
       int             write_cap;
+      int             bound;
+      bit             bounded;
       epm_host_req    victim;
       epm_host_req    write;
       real            latency;
-      epm_dram_addr_t dram;
-      epm_corner_event issue;
+      realtime        issue;
       read_cap  = 128;
       write_cap = 256;
+      bound     = age_bound();
+      bounded   = !env.setup.refresh.enable;
       early_write(REG_SCHED1, {4'h0, 12'(write_cap), 4'h0, 12'(read_cap)});
       use_queues();
       env.agent_of(mem(0)).host_rsp_slots[mem(0)] = 40;
       bring_up_early();
-      clear_regions(mem(0), '{0, 16});
+      clear_regions(mem(0), '{0});
+      clear_regions(mem(1), '{0});
       start_watch();
       feeding = 1'b1;
       fork
@@ -1360,43 +1404,41 @@ package epm_tests_corner_pkg;
       join_none
       env.wait_cycles(400);
 
-      // Row 1 of the same bank, behind a stream of row-0 hits
-      victim = send(mem(0), OPC_READ, CLASS_BW, bank_line(16, 0, 1, 7));
+      // Another row of the same bank, from the second host
+      victim = send(mem(1), OPC_READ, CLASS_BW, bank_line(0, 0, 0, 7));
       wait_answer(victim);
-      latency = (victim.answered - victim.sent) / CORE_PERIOD_PS;
-      epm_log::info($sformatf("row-miss read behind row hits answered in %.1f cycles, RD_AGE_CAP %0d",
-                              latency, read_cap));
-      if (latency > real'(read_cap + 100)) begin
-        epm_log::error($sformatf("starved read took %.1f cycles, age cap %0d", latency, read_cap));
+      issue = first_cmd(CMD_RD, own_dram(mem(1), victim.addr), victim.sent);
+      latency = (issue - victim.sent) / CORE_PERIOD_PS;
+      epm_log::info($sformatf("row-miss read behind row hits: RD %.1f cycles after its message, response after %.1f; bound %0s",
+                              latency, (victim.answered - victim.sent) / CORE_PERIOD_PS,
+                              bounded ? $sformatf("%0d (entry %0d, RD_AGE_CAP %0d, T_AGE %0d)",
+                                                  ENTRY_CYCLES + read_cap + bound, ENTRY_CYCLES,
+                                                  read_cap, bound) :
+                                        "none with refresh on"));
+      if (bounded && latency > real'(ENTRY_CYCLES + read_cap + bound)) begin
+        epm_log::error($sformatf("aged read issued %.1f cycles after its message, bound %0d",
+                                 latency, ENTRY_CYCLES + read_cap + bound));
       end
 
-      // A lone write under the same read stream
+      // A lone write under the same read stream; its completion leaves
+      // admission the cycle after it is queued
       env.wait_cycles(200);
       write = send(mem(0), OPC_WRITE, CLASS_BW, bank_line(0, 0, 1, 9));
       wait_answer(write);
-      env.wait_cycles(write_cap + 200);
+      env.wait_cycles(write_cap + bound + 50);
       feeding = 1'b0;
       stop_watch();
-      dram  = own_dram(mem(0), write.addr);
-      issue = null;
-      foreach (events[index]) begin
-        if (events[index].sc == 0 && events[index].cmd.cmd == CMD_WR &&
-            at_bank(events[index].cmd, dram) && events[index].cmd.col == dram.col &&
-            events[index].at >= write.sent) begin
-          issue = events[index];
-          break;
-        end
-      end
-      if (issue == null) begin
+      issue = first_cmd(CMD_WR, own_dram(mem(0), write.addr), write.sent);
+      if (issue == NEVER) begin
         epm_log::error($sformatf("write not issued within %0d cycles of its completion",
-                                 write_cap + 200));
+                                 write_cap + bound + 50));
       end else begin
-        latency = (issue.at - write.answered) / CORE_PERIOD_PS;
-        epm_log::info($sformatf("lone write issued %.1f cycles after its completion, WR_AGE_CAP %0d",
-                                latency, write_cap));
-        if (latency > real'(write_cap + 100)) begin
-          epm_log::error($sformatf("starved write took %.1f cycles, age cap %0d", latency,
-                                   write_cap));
+        latency = (issue - write.answered) / CORE_PERIOD_PS;
+        epm_log::info($sformatf("lone write issued %.1f cycles after its completion, WR_AGE_CAP %0d, T_AGE %0d",
+                                latency, write_cap, bound));
+        if (bounded && latency > real'(write_cap + bound)) begin
+          epm_log::error($sformatf("aged write took %.1f cycles, bound %0d", latency,
+                                   write_cap + bound));
         end
       end
       env.finish();
@@ -1404,24 +1446,47 @@ package epm_tests_corner_pkg;
   endclass
 
   // ==========================================================================
-  // Scheduler: adaptive page close
+  // Scheduler: page close
   // ==========================================================================
 
+  // Section 12.4 closes a row by auto-precharge when no other queued request
+  // hits it at the pick, so a row-hit stream keeps its page only while the
+  // next hit is already queued. An earlier version sent one read at a time and
+  // expected the adaptive timer to keep the row open, which that rule never
+  // allows. The test now checks the auto-precharge rule on a deep row-hit
+  // stream and on lone reads to alternating rows. The page timer is not reached
+  // by either stream.
   class epm_test_page_close extends epm_corner_test;
+    localparam int HIT_READS   = 60;
+    localparam int HIT_DEPTH   = 16;
+    localparam int LONE_READS  = 30;
+    // A read is queued 14 cycles after its message (section 12.4), and its
+    // pick is two cycles ahead of the RD.
+    localparam int QUEUED_CYCLES = 16;
+
     function new(input epm_env env);
       super.new(env);
     endfunction
 
+    local function int outstanding(input epm_host_req reads[$]);
+      int count = 0;
+      foreach (reads[index]) if (reads[index].port < 0 || req_item(reads[index]) != null) count++;
+      return count;
+    endfunction
+
     virtual task run();
       epm_host_req    reads[$];
-      epm_host_req    req;
+      epm_dram_addr_t drams[$];
+      realtime        issued[$];
+      bit             ap[$];
+      int             phase[$];
       epm_dram_addr_t dram;
-      realtime        previous_rd;
-      int             hits;
-      int             early;
-      int             counted;
-      bit             act_seen;
-      bit             closed;
+      bit             must_keep;
+      bit             may_keep;
+      int             kept[2];
+      int             closed[2];
+      int             acts[2];
+      int             wrong;
       early_write(REG_PAGE, {15'h0, 1'b1, 8'd64, 8'd8});
       use_queues();
       bring_up_early();
@@ -1429,60 +1494,81 @@ package epm_tests_corner_pkg;
       dram = own_dram(mem(0), bank_line(0, 0, 0, 0));
       start_watch();
 
-      // Row hits: the page stays open between reads
-      for (int index = 0; index < 40; index++) begin
-        req = send(mem(0), OPC_READ, CLASS_BW, bank_line(0, 0, 0, index));
-        reads.push_back(req);
-        wait_answer(req);
+      // Row hits, HIT_DEPTH in flight
+      for (int index = 0; index < HIT_READS; index++) begin
+        while (outstanding(reads) >= HIT_DEPTH) env.wait_cycles(1);
+        reads.push_back(send(mem(0), OPC_READ, CLASS_BW, bank_line(0, 0, 0, index)));
+        phase.push_back(0);
+        env.wait_cycles(1);
+      end
+      foreach (reads[index]) wait_answer(reads[index]);
+      env.wait_cycles(100);
+
+      // Lone reads to alternating rows of the same bank
+      for (int index = 0; index < LONE_READS; index++) begin
+        reads.push_back(send(mem(0), OPC_READ, CLASS_BW, index % 2 ? bank_line(16, 0, 1, index) :
+                                                                     bank_line(0, 0, 0, index)));
+        phase.push_back(1);
+        wait_answer(reads[$]);
         env.wait_cycles(5);
       end
-      hits    = 0;
-      counted = 0;
-      for (int index = 10; index < 40; index++) begin
-        act_seen = 1'b0;
+      env.wait_cycles(100);
+      stop_watch();
+
+      // RD of every read
+      foreach (reads[index]) begin
+        drams.push_back(own_dram(mem(0), reads[index].addr));
+        issued.push_back(NEVER);
+        ap.push_back(1'b0);
         foreach (events[event_index]) begin
-          if (events[event_index].sc == 0 && events[event_index].cmd.cmd == CMD_ACT &&
-              at_bank(events[event_index].cmd, dram) &&
-              events[event_index].at > reads[index - 1].answered &&
-              events[event_index].at < reads[index].answered) begin
-            act_seen = 1'b1;
+          if (events[event_index].sc == 0 && events[event_index].cmd.cmd == CMD_RD &&
+              at_bank(events[event_index].cmd, drams[index]) &&
+              events[event_index].cmd.row == drams[index].row &&
+              events[event_index].cmd.col == drams[index].col &&
+              events[event_index].at >= reads[index].sent) begin
+            issued[index] = events[event_index].at;
+            ap[index]     = events[event_index].cmd.ap;
+            break;
           end
         end
-        counted++;
-        if (!act_seen) hits++;
+        if (issued[index] == NEVER) epm_log::error({reads[index].text(), " never reached the PHY"});
+      end
+      acts = '{0, 0};
+      foreach (events[event_index]) begin
+        if (events[event_index].sc == 0 && events[event_index].cmd.cmd == CMD_ACT &&
+            at_bank(events[event_index].cmd, dram)) begin
+          acts[events[event_index].at < reads[HIT_READS].sent ? 0 : 1]++;
+        end
       end
 
-      // Alternating rows: the page closes before the next read arrives
-      reads.delete();
-      for (int index = 0; index < 40; index++) begin
-        req = send(mem(0), OPC_READ, CLASS_BW, index % 2 ? bank_line(16, 0, 1, index) :
-                                                           bank_line(0, 0, 0, index));
-        reads.push_back(req);
-        wait_answer(req);
-        env.wait_cycles(5);
-      end
-      stop_watch();
-      early = 0;
-      for (int index = 10; index < 40; index++) begin
-        closed = 1'b0;
-        foreach (events[event_index]) begin
-          if (events[event_index].sc != 0 || !at_bank(events[event_index].cmd, dram)) continue;
-          if (events[event_index].at <= reads[index - 1].sent ||
-              events[event_index].at >= reads[index].sent) begin
-            continue;
-          end
-          if (events[event_index].cmd.cmd == CMD_PRE || events[event_index].cmd.cmd == CMD_PRESB ||
-              events[event_index].cmd.cmd == CMD_PREAB ||
-              (events[event_index].cmd.cmd == CMD_RD && events[event_index].cmd.ap)) begin
-            closed = 1'b1;
-          end
+      // Auto-precharge exactly when no other read to the row was queued
+      kept   = '{0, 0};
+      closed = '{0, 0};
+      wrong  = 0;
+      foreach (reads[index]) begin
+        if (issued[index] == NEVER) continue;
+        must_keep = 1'b0;
+        may_keep  = 1'b0;
+        foreach (reads[other]) begin
+          if (other == index || drams[other].row != drams[index].row) continue;
+          if (issued[other] <= issued[index]) continue;
+          if (reads[other].sent <= issued[index]) may_keep = 1'b1;
+          if (reads[other].sent + QUEUED_CYCLES * CORE_PERIOD_PS <= issued[index]) must_keep = 1'b1;
         end
-        if (closed) early++;
+        if (ap[index]) closed[phase[index]]++;
+        else kept[phase[index]]++;
+        if ((must_keep && ap[index]) || (!may_keep && !ap[index])) begin
+          wrong++;
+          epm_log::error($sformatf("%s: RD at %0t %s auto-precharge, while another read to the row was %s",
+                                   reads[index].text(), issued[index], ap[index] ? "with" : "without",
+                                   must_keep ? "queued" : "not yet sent"));
+        end
       end
-      epm_log::info($sformatf("row-hit stream: %0d of %0d reads found the row open; alternating rows: %0d of 30 found the bank closed ahead of the request",
-                              hits, counted, early));
-      if (hits < 24) epm_log::error("the adaptive timer closed a row-hit stream's page");
-      if (early < 15) epm_log::error("the adaptive timer kept a random stream's page open");
+      epm_log::info($sformatf("row-hit stream: %0d RD kept the row open, %0d closed it, %0d ACT; lone reads to alternating rows: %0d kept, %0d closed, %0d ACT; %0d RD against the auto-precharge rule",
+                              kept[0], closed[0], acts[0], kept[1], closed[1], acts[1], wrong));
+      if (kept[0] == 0 || closed[1] == 0) begin
+        epm_log::error("the streams did not reach both sides of the auto-precharge rule");
+      end
       env.finish();
     endtask
   endclass
@@ -1873,45 +1959,89 @@ package epm_tests_corner_pkg;
   endclass
 
   // ==========================================================================
-  // Scheduler: write drain starts at the high watermark
+  // Scheduler: write drain between the watermarks
   // ==========================================================================
 
+  // Two hosts stream row hits to bank groups 0 and 1 of subchannel 0, so a RD
+  // is allowed in nearly every cycle and tRTW keeps every write out until the
+  // drain starts (section 12.4). The writes are spread over bank groups 2 to 7,
+  // one region each, so that tCCD_L_WR (12 cycles) does not hold a drain below
+  // one write per two cycles. An earlier version sent every write to one bank
+  // group, where no scheduler could drain faster than one write per tCCD_L_WR.
+  // MIN_RATE 0 keeps zero writes of the clear out of the queue while the reads
+  // run.
   class epm_test_sched_drain extends epm_corner_test;
+    localparam int WRITES       = 64;
+    localparam int WRITE_GAP    = 6;
+    localparam int DRAIN_CYCLES = 150;
+    localparam int SCHED_WRITES = 32;
+    // Writes sent and not yet queued: 14 cycles to the queue (section 12.4)
+    // at one write per WRITE_GAP cycles
+    localparam int ON_THE_WAY   = 3;
+
     function new(input epm_env env);
       super.new(env);
+    endfunction
+
+    // Host writes sent (most) or completed (least) and not issued at a time
+    local function int queued(input epm_host_req writes[$], input realtime issued[$],
+                              input realtime now, input bit most);
+      int count = 0;
+      foreach (writes[index]) begin
+        if ((most ? writes[index].sent : writes[index].answered) <= now && issued[index] >= now) begin
+          count++;
+        end
+      end
+      return count;
     endfunction
 
     virtual task run();
       int             high;
       int             low;
+      int             regions[$];
       epm_host_req    writes[$];
       epm_dram_addr_t drams[$];
       realtime        issued[$];
-      realtime        step;
-      realtime        start;
-      realtime        stop;
+      realtime        first;
       realtime        above;
       realtime        longest;
-      int             occupancy;
+      realtime        settled;
+      bit             host_write;
+      int             zero_writes;
+      int             at_first;
+      int             lowest;
       int             peak;
+      int             region;
       high = 16;
       low  = 4;
       early_write(REG_SCHED0, {18'h0, 6'(low), 2'h0, 6'(high)});
+      early_write(REG_CLEAR_RATE, 32'h0);
       use_queues();
       bring_up_early();
-      foreach (env.mem_hosts[index]) clear_regions(mem(index), '{0});
+      regions = '{2, 3, 4, 5, 6, 7};
+      clear_regions(mem(0), regions);
+      clear_regions(mem(1), '{0});
+      clear_regions(mem(2), '{1});
 
-      // Two hosts keep subchannel 0 full of reads while a third writes
+      // A demand write completes once the zero writes of its region have been
+      // admitted, and a full write queue of them may still be waiting for
+      // tCCD_L_WR in one bank group.
+      env.wait_cycles(SCHED_WRITES * 12 + 100);
+
+      // Row hits on subchannel 0 while a third host writes
       for (int count = 0; count < 500; count++) begin
-        void'(send(mem(1), OPC_READ, CLASS_BW, bank_line(0, 0, random.range(0, 3), random.range(0, 63))));
-        void'(send(mem(2), OPC_READ, CLASS_BW, bank_line(0, 0, random.range(0, 3), random.range(0, 63))));
+        void'(send(mem(1), OPC_READ, CLASS_BW, bank_line(0, 0, 0, random.range(0, 63))));
+        void'(send(mem(2), OPC_READ, CLASS_BW, bank_line(1, 0, 0, random.range(0, 63))));
       end
       env.wait_cycles(200);
       start_watch();
-      for (int count = 0; count < 64; count++) begin
-        writes.push_back(send(mem(0), OPC_WRITE, CLASS_BW, bank_line(0, 0, count % 4, count / 4 + 16 * (count % 4) % 64)));
+      for (int count = 0; count < WRITES; count++) begin
+        region = regions[count % regions.size()];
+        writes.push_back(send(mem(0), OPC_WRITE, CLASS_BW,
+                              bank_line(region, 0, count / regions.size() % 4,
+                                        count / (4 * regions.size()))));
         drams.push_back(own_dram(mem(0), writes[count].addr));
-        env.wait_cycles(3);
+        env.wait_cycles(WRITE_GAP);
       end
       wait_all();
       stop_watch();
@@ -1931,28 +2061,61 @@ package epm_tests_corner_pkg;
         end
         if (issued[index] == NEVER) epm_log::error({writes[index].text(), " never reached the PHY"});
       end
+      first = NEVER;
+      foreach (issued[index]) if (issued[index] < first) first = issued[index];
+      if (first == NEVER) begin
+        env.finish();
+        return;
+      end
 
-      // Completed but not issued host writes undercount the queue, so a
-      // long stretch above the high watermark is a drain that never began.
-      start   = writes[0].sent;
-      stop    = env.sb.last_response;
-      step    = CORE_PERIOD_PS;
+      // Zero writes queued before the reads began and issued in the drain
+      zero_writes = 0;
+      foreach (events[event_index]) begin
+        if (events[event_index].sc != 0 || events[event_index].cmd.cmd != CMD_WR ||
+            events[event_index].at < first ||
+            events[event_index].at > first + DRAIN_CYCLES * CORE_PERIOD_PS) begin
+          continue;
+        end
+        host_write = 1'b0;
+        foreach (writes[index]) if (issued[index] == events[event_index].at) host_write = 1'b1;
+        if (!host_write) zero_writes++;
+      end
+
+      // The first write goes in the first drain, which starts at WR_HIGH
+      // queued writes and runs until WR_LOW or fewer are left.
+      at_first = queued(writes, issued, first, 1'b1);
+      lowest   = WRITES;
+      settled  = NEVER;
+      for (realtime now = first; now <= first + DRAIN_CYCLES * CORE_PERIOD_PS; now += CORE_PERIOD_PS) begin
+        if (queued(writes, issued, now, 1'b1) < lowest) lowest = queued(writes, issued, now, 1'b1);
+        if (settled == NEVER && lowest <= low + ON_THE_WAY) settled = now;
+      end
+
+      // Completed writes are certainly queued, and a drain must bring
+      // WR_HIGH + 2 of them down quickly.
       above   = 0.0;
       longest = 0.0;
       peak    = 0;
-      for (realtime now = start; now < stop; now += step) begin
-        occupancy = 0;
-        foreach (writes[index]) begin
-          if (writes[index].answered <= now && issued[index] > now) occupancy++;
-        end
-        if (occupancy > peak) peak = occupancy;
-        if (occupancy >= high + 2) above += step;
+      for (realtime now = writes[0].sent; now < env.sb.last_response; now += CORE_PERIOD_PS) begin
+        if (queued(writes, issued, now, 1'b0) > peak) peak = queued(writes, issued, now, 1'b0);
+        if (queued(writes, issued, now, 1'b0) >= high + 2) above += CORE_PERIOD_PS;
         else above = 0.0;
         if (above > longest) longest = above;
       end
-      epm_log::info($sformatf("host writes completed and not issued: peak %0d, longest stretch at WR_HIGH + 2 or more %.1f cycles (WR_HIGH %0d, WR_LOW %0d)",
+
+      epm_log::info($sformatf("first host WR with at most %0d host writes and %0d zero writes queued; fewest sent and not issued within %0d cycles: %0d%s; most completed and not issued %0d, longest stretch at WR_HIGH + 2 or more %.1f cycles (WR_HIGH %0d, WR_LOW %0d)",
+                              at_first, zero_writes, DRAIN_CYCLES, lowest,
+                              settled == NEVER ? "" :
+                              $sformatf(" after %.1f cycles", (settled - first) / CORE_PERIOD_PS),
                               peak, longest / CORE_PERIOD_PS, high, low));
-      if (longest > 150.0 * CORE_PERIOD_PS) begin
+      if (at_first + zero_writes < high) begin
+        epm_log::error("the first write went with fewer than WR_HIGH writes queued");
+      end
+      if (lowest > low + ON_THE_WAY) begin
+        epm_log::error($sformatf("the drain did not bring the writes down to WR_LOW within %0d cycles",
+                                 DRAIN_CYCLES));
+      end
+      if (longest > DRAIN_CYCLES * CORE_PERIOD_PS) begin
         epm_log::error("writes stayed above the high watermark without draining");
       end
       env.finish();
