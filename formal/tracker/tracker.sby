@@ -1,0 +1,18 @@
+[options]
+mode bmc
+depth 12
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -D SYNTHESIS -D FORMAL epm_pkg.sv epm_pick_first.sv epm_tracker_part.sv epm_tracker_part_props.sv epm_tracker_part_bind.sv fv_epm_tracker_part.sv --top fv_epm_tracker_part
+prep -top fv_epm_tracker_part
+
+[files]
+rtl/pkg/epm_pkg.sv
+rtl/common/epm_pick_first.sv
+rtl/tracker/epm_tracker_part.sv
+formal/tracker/epm_tracker_part_props.sv
+formal/tracker/epm_tracker_part_bind.sv
+formal/tracker/fv_epm_tracker_part.sv
