@@ -76,7 +76,10 @@ include $(wildcard dv/unit/*/unit.mk dv/ddr5/unit.mk syn/unit.mk)
 # Test-plan cover points and formal properties in both top-level builds
 DV_BIND := dv/cover/epm_cover_host.sv dv/cover/epm_cover_core.sv dv/cover/epm_cover_bind.sv \
            formal/cdc_fifo/epm_cdc_fifo_props.sv formal/cdc_fifo/epm_cdc_fifo_bind.sv \
-           formal/extent_mgr/epm_extent_mgr_props.sv formal/extent_mgr/epm_extent_mgr_bind.sv
+           formal/extent_mgr/epm_extent_mgr_props.sv formal/extent_mgr/epm_extent_mgr_bind.sv \
+           formal/tracker/epm_tracker_part_props.sv formal/tracker/epm_tracker_part_bind.sv \
+           formal/age_matrix/epm_age_matrix_props.sv formal/age_matrix/epm_age_matrix_bind.sv \
+           formal/refresh/epm_refresh_props.sv formal/refresh/epm_refresh_bind.sv
 direct_SRCS   += $(DV_BIND)
 switched_SRCS += $(DV_BIND)
 
