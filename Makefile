@@ -157,7 +157,7 @@ FORMAL_PROOFS := $(notdir $(patsubst %/,%,$(dir $(wildcard formal/*/*.sby))))
 # A proof with tasks runs each of them, and fails if any fails
 formal-%:
 	@mkdir -p $(BUILD)/formal
-	@mode="$$(awk '/^(mode|depth) / {printf "%s%s", sep, $$0; sep=", "}' formal/$*/$*.sby)"; \
+	@mode="$$(awk '/^([a-z_]+: )?(mode|depth) / {printf "%s%s", sep, $$0; sep=", "}' formal/$*/$*.sby)"; \
 	if sby -f --prefix $(BUILD)/formal/$* formal/$*/$*.sby > $(BUILD)/formal/$*.log 2>&1; then \
 	  echo "PASS   formal $* ($$mode: $$(grep -o 'DONE.*' $(BUILD)/formal/$*.log | sort -u | paste -sd ' '))"; \
 	else \

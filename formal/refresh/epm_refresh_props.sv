@@ -65,7 +65,8 @@ module epm_refresh_props
     p_owed_limit :
     assert property (@(posedge i_clk) !i_rst_n || i_restart || (owed[r] <= i_postpone_max));
 
-    // The other rank finishes at most one credit ahead of an urgent rank
+    // The other rank finishes at most one credit ahead of an urgent rank, or
+    // two rounds in same-bank mode
     p_urgent_turns :
     assert property (@(posedge i_clk)
       !i_rst_n || i_restart ||
