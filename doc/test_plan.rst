@@ -139,6 +139,46 @@ p_drain_waits                 a draining extent leaves only after the old       
                               epoch settled three cycles and went idle
 p_drain_not_active            a drained extent never becomes active directly    extent_mgr, 13 cycles   tops
 p_free_to_clearing            a free extent never becomes active directly       extent_mgr, 13 cycles   tops
+p_read_entry                  an admitted read finds a free read entry          tracker, 12 cycles      tops
+p_write_entry                 an admitted write finds a free write entry        tracker, 12 cycles      tops
+p_read_entry_free             a read entry in flight is not allocated again     tracker, 12 cycles      tops
+p_write_entry_free            a write entry in flight is not allocated again    tracker, 12 cycles      tops
+p_free_read_count             the free read count equals the free entries       tracker, 12 cycles      tops
+p_free_write_count            the free write count equals the free entries      tracker, 12 cycles      tops
+p_read_live                   a read entry stays live until its line is freed   tracker, 12 cycles      tops
+p_line_identity               a freed line carries the lane, host and tag of    tracker, 12 cycles      tops
+                              the read that took the entry
+p_pinned_kept                 a write is not freed while a forward copy still   tracker, 12 cycles      tops
+                              reads its slot
+p_forward_source_live         a forward copy reads a live write entry           tracker, 12 cycles      tops
+p_raw_forward                 a read behind the youngest write to its line,     tracker, 12 cycles      tops
+                              whose WR has not issued, copies that write
+p_raw_dram                    a read behind the youngest write to its line,     tracker, 12 cycles      tops
+                              whose WR has issued, goes to DRAM
+p_waw_blocked                 a later write to a line is held until the         tracker, 12 cycles      tops
+                              earlier write's WR issued
+p_war_blocked                 a later write to a line is held until the         tracker, 12 cycles      tops
+                              earlier read's RD issued
+p_one_oldest                  the age matrix picks at most one entry            age_matrix, unbounded   tops
+p_oldest_eligible             the pick is an eligible entry                     age_matrix, unbounded   tops
+p_pick_when_eligible          some entry is picked while any is eligible        age_matrix, unbounded   tops
+p_no_younger                  nothing younger than an eligible entry is         age_matrix, unbounded   tops
+                              picked
+p_no_overtake                 an entry is not picked while an older one is      age_matrix, unbounded   tops
+                              eligible
+p_issue_bound                 an entry issues within 7 cycles of its allocate   age_matrix, unbounded   none
+p_urgent_presented            an urgent rank sees an urgent request within      refresh, all-bank       tops
+                              two cycles                                        unbounded, same-bank
+                                                                                50 cycles
+p_owed_limit                  owed refreshes never exceed ``POSTPONE_MAX``      refresh, all-bank       tops
+                                                                                unbounded, same-bank
+                                                                                50 cycles
+p_urgent_turns                while a rank is urgent, the other rank finishes   refresh, all-bank       tops
+                              at most 1 (all-bank) or 8 (same-bank)             unbounded, same-bank
+                              refreshes ahead of it                             50 cycles
+p_urgent_bound                an urgent rank finishes a refresh within 10       refresh, all-bank       none
+                              cycles (all-bank) or 61 cycles (same-bank)        unbounded, same-bank
+                                                                                50 cycles
 ============================  ================================================  ======================  ======================
 
 The clock-crossing FIFO is checked at a width of 2 bits and a depth of 4
@@ -175,7 +215,72 @@ all 512 entries and lets commands name only extents 0 to 3, and the
 properties are checked on those four. The clear engine runs at 2 regions
 (``CLEAR_REGIONS``), demand clears are left out, and the epoch idle flags are
 free inputs, except that the epoch not in use stays idle once drained, as
-the tracker stamps new requests with the current epoch. The properties on the
-decoder (no access outside an owned extent), the tracker partition (one
-response per admitted request, a read sees the last admitted write) and the
-scheduler and refresh bounds are not yet written.
+the tracker stamps new requests with the current epoch.
+
+The tracker partition has no parameter for its size, so it is checked at its
+full 32 read and 32 write entries, on two lines that differ in one column
+bit, in a bounded check of 12 cycles (``abc bmc3``). Admission is free but
+for the rule of stage A that a request needs a free entry of its kind by the
+partition's own count. The scheduler and data path are free inputs held to
+the rules that the partition itself asserts: an RD only for a queued read, a
+WR only for a queued write that is not blocked, write data done once after
+its WR, a forward copy done only after its local read, and a line freed only
+after its RD or local read. The properties watch one read and one write at a
+time, chosen by the solver at admission, and the first later write to the
+same line, so that they hold for every such pair. A cover run of 8 cycles,
+made once outside the target, reached each watched case (forward, read to
+DRAM, line freed, write behind a write and write behind a read) within 4
+cycles, so the bounded check is not vacuous. The check takes about 4 CPU-minutes, most of it in the
+bit-level model of the entry tables. Depth 12 reaches at most 12 entries of
+either kind, so a full table and the order of the port generations and
+epochs are not covered, and the lane, host and tag lookup is checked only at
+the moment the line is freed. In simulation the properties watch the next
+request as soon as the previous watch ended.
+
+The scheduler queues pick their column and row commands with an age matrix
+of 32 entries after masking for latency class first and aged entries next.
+The age matrix has a size parameter, so it is proved unbounded (``abc
+pdr``) at 4 entries, in about 5 CPU-seconds. In that harness the picked
+entry issues in its own cycle and allocates are free, and the fairness
+assumption stands for the bank timing: every live entry requests at least
+once in every two cycles. Under it every entry issues within 7 cycles of its
+allocate (``p_issue_bound``), which is the entry count times the request
+interval less one, and a bound of 6 fails. The same argument gives
+32 times the request interval less one at the full size, but only the size
+of 4 was proved. A proof at 8 entries did not finish within 10 minutes and
+is not part of the target. Entries of the latency class are picked ahead of
+aged entries by design, so this bound holds for an aged bandwidth-class
+entry only while no latency-class entry requests. The age cap itself (an
+entry turns aged once it has waited the programmed cycles) and the full
+scheduler with its bank timing are not proved. The bound depends on the
+harness, so ``p_issue_bound`` is not run in simulation.
+
+The refresh engine is checked alone, with the settings held from reset, the
+firmware queue idle, and the temperature flag, the latency-class waits and
+the timing set free. ``T_REFI`` is 256 DRAM clocks, so a window lasts 64 core
+cycles, or 32 with the temperature flag, and ``POSTPONE_MAX`` runs from 1 to
+3. The scheduler is a free input held to two rules: a refresh finishes only
+while it is requested, and an urgent request finishes within 4 cycles, which
+stands for the bank timing. The properties that need no service time
+(``p_urgent_presented``, ``p_owed_limit`` and ``p_urgent_turns``) also run
+in simulation. The cycle bound ``p_urgent_bound`` rests on the service
+assumption and runs in the harness only.
+
+In all-bank mode (task ``all_bank``) the proof is unbounded (``abc pdr``) and
+takes about 25 CPU-seconds. An urgent rank then finishes a refresh within 10
+cycles of turning urgent, so ``p_urgent_bound`` holds at 9 and fails at 8,
+and the other rank finishes at most one refresh ahead of it. In same-bank
+mode (task ``same_bank``) the unbounded proof did not finish within 10
+minutes, so it is a bounded check of 50 cycles (``abc bmc3``) that takes
+about 80 CPU-seconds. It allows 8 refreshes of the other rank ahead of an
+urgent rank, because a rank that owes more keeps the refresh slot and may
+earn a new credit during its round, and a cycle bound of 61. Whether 4
+refreshes ahead would hold was not decided. This depth exercises little of
+the same-bank case. A probe with a cycle bound of 8 first failed at step 60,
+so within 50 cycles no urgent rank waits even 9 cycles, and a rank behind a
+whole round of the other rank is not reached.
+
+A window of 256 DRAM clocks is far shorter than the specified 4,680, and the
+proof says nothing of a window too short for the refreshes owed. Refreshes
+issued by firmware and changes of mode or settings under traffic are not
+covered.
