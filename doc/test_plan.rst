@@ -230,8 +230,8 @@ time, chosen by the solver at admission, and the first later write to the
 same line, so that they hold for every such pair. A cover run of 8 cycles,
 made once outside the target, reached each watched case (forward, read to
 DRAM, line freed, write behind a write and write behind a read) within 4
-cycles, so the bounded check is not vacuous. The check takes about 4 CPU-minutes, most of it in the
-bit-level model of the entry tables. Depth 12 reaches at most 12 entries of
+cycles, so the bounded check is not vacuous. The check takes about 2.5 CPU-minutes, most of it in the
+solver. Depth 12 reaches at most 12 entries of
 either kind, so a full table and the order of the port generations and
 epochs are not covered, and the lane, host and tag lookup is checked only at
 the moment the line is freed. In simulation the properties watch the next
@@ -266,21 +266,24 @@ stands for the bank timing. The properties that need no service time
 in simulation. The cycle bound ``p_urgent_bound`` rests on the service
 assumption and runs in the harness only.
 
-In all-bank mode (task ``all_bank``) the proof is unbounded (``abc pdr``) and
-takes about 25 CPU-seconds. An urgent rank then finishes a refresh within 10
-cycles of turning urgent, so ``p_urgent_bound`` holds at 9 and fails at 8,
-and the other rank finishes at most one refresh ahead of it. In same-bank
-mode (task ``same_bank``) the unbounded proof did not finish within 10
-minutes, so it is a bounded check of 50 cycles (``abc bmc3``) that takes
-about 80 CPU-seconds. It allows 8 refreshes of the other rank ahead of an
-urgent rank, because a rank that owes more keeps the refresh slot and may
-earn a new credit during its round, and a cycle bound of 61. Whether 4
-refreshes ahead would hold was not decided. This depth exercises little of
-the same-bank case. A probe with a cycle bound of 8 first failed at step 60,
-so within 50 cycles no urgent rank waits even 9 cycles, and a rank behind a
-whole round of the other rank is not reached.
+In all-bank mode (task ``all_bank``) the proof is unbounded (``abc pdr``). An
+urgent rank then finishes a refresh within 10 cycles of turning urgent, so
+``p_urgent_bound`` holds at 9 and fails at 8, and the other rank finishes at
+most one refresh ahead of it. In same-bank mode (task ``same_bank``) the
+unbounded proof did not finish within 10 minutes, so it is a bounded check
+of 50 cycles (``abc bmc3``). It allows 8 refreshes of the other rank ahead
+of an urgent rank, because a rank that owes more keeps the refresh slot and
+may earn a new credit during its round, and a cycle bound of 61. Whether 4
+refreshes ahead would hold was not decided. Both tasks together take about
+1.5 CPU-minutes.
 
-A window of 256 DRAM clocks is far shorter than the specified 4,680, and the
+The same-bank depth exercises little of that case. A probe with a cycle
+bound of 8 first failed at step 60, so within 50 cycles no urgent rank waits
+even 9 cycles, and a rank behind a whole round of the other rank is not
+reached.
+
+A window of 256 DRAM clocks is far shorter than the 4,680 of the
+specification, and the
 proof says nothing of a window too short for the refreshes owed. Refreshes
 issued by firmware and changes of mode or settings under traffic are not
 covered.
