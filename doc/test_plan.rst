@@ -283,7 +283,6 @@ even 9 cycles, and a rank behind a whole round of the other rank is not
 reached.
 
 A window of 256 DRAM clocks is far shorter than the 4,680 of the
-specification, and the
-proof says nothing of a window too short for the refreshes owed. Refreshes
-issued by firmware and changes of mode or settings under traffic are not
-covered.
+specification, and the proof says nothing of a window too short for the
+refreshes owed. Refreshes issued by firmware and changes of mode or settings
+under traffic are not covered.
