@@ -167,6 +167,10 @@ p_no_younger                  nothing younger than an eligible entry is         
 p_no_overtake                 an entry is not picked while an older one is      age_matrix, unbounded   tops
                               eligible
 p_issue_bound                 an entry issues within 7 cycles of its allocate   age_matrix, unbounded   none
+p_aged_on_time                a queued entry that has waited more than its age  sched_queue, 12 cycles  tops
+                              cap is marked aged
+p_aged_not_early              a queued entry is not marked aged before it has   sched_queue, 12 cycles  tops
+                              waited more than its age cap
 p_urgent_presented            an urgent rank sees an urgent request within      refresh, all-bank       tops
                               two cycles                                        unbounded, same-bank
                                                                                 50 cycles
@@ -250,10 +254,21 @@ interval less one, and a bound of 6 fails. The same argument gives
 of 4 was proved. A proof at 8 entries did not finish within 10 minutes and
 is not part of the target. Entries of the latency class are picked ahead of
 aged entries by design, so this bound holds for an aged bandwidth-class
-entry only while no latency-class entry requests. The age cap itself (an
-entry turns aged once it has waited the programmed cycles) and the full
-scheduler with its bank timing are not proved. The bound depends on the
+entry only while no latency-class entry requests. The bound depends on the
 harness, so ``p_issue_bound`` is not run in simulation.
+
+The age cap is checked on the queue itself (``sched_queue``), read and write,
+at the full 32 entries in a bounded check of 12 cycles (``abc bmc3``) that
+takes about 35 CPU-seconds. The harness holds the cap from reset at 8 cycles
+or less, so that a watched entry can pass its cap within the depth, and
+leaves every readiness input free. An entry is marked aged in the cycle
+after it has waited its cap, and not before. An unbounded proof did not
+finish within 3 minutes. Together with the age matrix this gives, by
+argument rather than by one proof, a bound of the age cap plus one cycle
+plus the wait behind older aged entries for a bandwidth-class entry while no
+latency-class entry requests. The full scheduler with its bank timing, the
+final stage between the read and write queues and the row commands are not
+proved.
 
 The refresh engine is checked alone, with the settings held from reset, the
 firmware queue idle, and the temperature flag, the latency-class waits and
