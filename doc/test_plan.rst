@@ -116,7 +116,9 @@ parameter not built             a branch on a parameter value that neither
 Each property below is proved by SymbiYosys (``make formal``) on a harness
 under ``formal``, and the same property file is bound into the simulation
 builds named in the table, so that Verilator checks it as a concurrent
-assertion. The sizes come from module parameters where the unit has one.
+assertion. The sizes come from module parameters where the unit has one. A
+cycle bound that rests on an assumption of its harness is checked in the
+harness only, and the table names no simulation build for it.
 
 The properties are listed in the following table. The proof column gives
 the harness and whether the proof is unbounded or bounded at a stated depth.
