@@ -241,7 +241,11 @@ solver. Depth 12 reaches at most 12 entries of
 either kind, so a full table and the order of the port generations and
 epochs are not covered, and the lane, host and tag lookup is checked only at
 the moment the line is freed. In simulation the properties watch the next
-request as soon as the previous watch ended.
+request as soon as the previous watch ended. The line free that ends a read
+is an input of the partition, so that it names a live entry is an
+assumption here, which the tracker asserts in simulation. Write completions
+and rejects are answered in the tracker outside the partitions and are not
+covered by this check.
 
 The scheduler queues pick their column and row commands with an age matrix
 of 32 entries after masking for latency class first and aged entries next.
