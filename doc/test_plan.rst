@@ -301,7 +301,8 @@ refreshes ahead would hold was not decided. Both tasks together take about
 The same-bank depth exercises little of that case. A probe with a cycle
 bound of 8 first failed at step 60, so within 50 cycles no urgent rank waits
 even 9 cycles, and a rank behind a whole round of the other rank is not
-reached.
+reached. A longer run found no failure in 59 cycles but was stopped after 5
+minutes, so it is not part of the target.
 
 A window of 256 DRAM clocks is far shorter than the 4,680 of the
 specification, and the proof says nothing of a window too short for the
