@@ -521,6 +521,9 @@ package epm_scoreboard_pkg;
           (rsp.status == STS_MALFORMED || inflight[host][rsp.tag] == null)) begin
         item = malformed[host][rsp.tag].pop_front();
         outstanding--;
+        item.req.answered   = now;
+        item.req.rsp_status = rsp.status;
+        item.req.rsp_data   = rsp.data;
         hints.response(host, int'(rsp.hint), item.req.sent, now);
         what = $sformatf("%s (malformed)", item.req.text());
         if (item.req.lane != lane) begin
