@@ -406,12 +406,299 @@ package epm_tests_errlog_pkg;
   endclass
 
   // ==========================================================================
+  // Scrub read and host read of uncorrectable lines in one cycle
+  // ==========================================================================
+
+  // The walker reads region 0 of the first owned extent line by line, one
+  // line every INTERVAL cycles. Each trial plants an uncorrectable error in
+  // the walker's next line and in a line of another subchannel, and sends a
+  // latency-class host read of the second so that both bursts should end in
+  // one core cycle. The send time is steered from the PHY: the walker's
+  // earliest burst end for line k, less the host read's shortest
+  // send-to-burst time, give or take a few cycles. The two subchannels' data
+  // paths are taken to be equally deep, so bursts that end in one cycle leave
+  // the data paths, and make their detections, in one cycle. The test fails
+  // unless enough trials reach that cycle.
+  class epm_test_scrub_host_cycle extends epm_errlog_test;
+    localparam int INTERVAL = 600;
+    localparam int MAX_TRIALS = 60;
+    localparam int HITS_WANTED = 2;
+    localparam int FIRST_LINE = 4;
+    localparam int REGION = 8;
+    // Host lines lie past the walker's reach in this run
+    localparam int HOST_BASE = 512;
+    localparam int CALIBRATION = 4;
+
+    typedef logic [SC_W+$bits(epm_dram_addr_t)-1:0] burst_key_t;
+
+    epm_dram_addr_t reads_open[SUBCHANNELS] [$];
+    int             beats     [SUBCHANNELS];
+    longint         cycle;
+    longint         burst_end [burst_key_t];
+
+    function new(input epm_env env);
+      super.new(env);
+    endfunction
+
+    static function burst_key_t key_of(input epm_dline_t dline);
+      return {dline_sc(dline), dline_dram(dline)};
+    endfunction
+
+    // RD commands of every subchannel matched with the ends of their data
+    // bursts, which return in RD order
+    task watch_phy();
+      epm_phy_cmd_t   cmd;
+      epm_dram_addr_t dram;
+      cycle = 0;
+      foreach (beats[sc]) beats[sc] = 0;
+      forever begin
+        @(env.phy_vif.cb);
+        cycle++;
+        for (int sc = 0; sc < SUBCHANNELS; sc++) begin
+          for (int slot = 0; slot < SLOTS; slot++) begin
+            cmd = env.phy_vif.cb.cmd[sc][slot];
+            if (cmd.cmd != CMD_RD) continue;
+            dram.rank = cmd.rank;
+            dram.bg   = cmd.bg;
+            dram.bank = cmd.bank;
+            dram.row  = cmd.row;
+            dram.col  = cmd.col;
+            reads_open[sc].push_back(dram);
+          end
+          for (int beat = 0; beat < BEATS_PER_CYCLE; beat++) begin
+            if (env.phy_vif.cb.rddata_valid[sc][beat] !== 1'b1) continue;
+            beats[sc]++;
+            if (beats[sc] % BURST_BEATS != 0) continue;
+            if (reads_open[sc].size() == 0) begin
+              epm_log::error($sformatf("subchannel %0d: read burst without a RD", sc));
+              continue;
+            end
+            dram = reads_open[sc].pop_front();
+            burst_end[{SC_W'(sc), dram}] = cycle;
+          end
+        end
+      end
+    endtask
+
+    function longint end_of(input epm_dline_t dline);
+      burst_key_t key;
+      key = key_of(dline);
+      return burst_end.exists(key) ? burst_end[key] : 0;
+    endfunction
+
+    task wait_burst(input epm_dline_t dline, input longint after, input int limit,
+                    output longint ended);
+      int waited;
+      waited = 0;
+      while (end_of(
+          dline
+      ) <= after) begin
+        env.wait_cycles(1);
+        waited++;
+        if (waited > limit)
+          $fatal(1, "no read burst of %s within %0d cycles", dline_text(dline), limit);
+      end
+      ended = end_of(dline);
+    endtask
+
+    virtual task run();
+      epm_host_req        req;
+      epm_dline_t         scrub_line;
+      epm_dline_t         host_line;
+      epm_burst_t         planted;
+      longint             walker_base;
+      longint             host_delay;
+      longint             scrub_end;
+      longint             host_end;
+      longint             pushed;
+      longint             target;
+      int                 hits;
+      int                 trials;
+      int                 offset;
+      int                 base_ue;
+      int                 base_ce;
+      int                 base_scrub_ce;
+      int                 base_scrub_ue;
+      int                 ue;
+      int                 ce;
+      int                 scrub_ce;
+      int                 scrub_ue;
+      int                 host;
+      int                 lower_sc;
+      bit                 expect_scrub;
+      logic        [31:0] info;
+      int                 offsets       [$] = '{0, 1, -1, 0, 2, -2};
+      use_queues();
+      host = mem(0);
+      env.setup.refresh.enable = 1'b0;
+      env.bring_up();
+      fork
+        watch_phy();
+      join_none
+
+      // One owned extent, restarted so that its clear begins with a demanded
+      // region on rank 1. The background clear then walks regions 0 to 7 on
+      // rank 0 for the rest of the run, and the walker, enabled before it
+      // has finished region 0, skips them and reads the demanded region.
+      for (int index = 1; index < env.mem_hosts.size(); index++) begin
+        command(EXTCMD_RELEASE, mem(index), own_extent(mem(index)), 1'b0);
+      end
+      command(EXTCMD_REASSIGN, host, own_extent(host), 1'b0);
+      wait_answer(send(host, OPC_WRITE, CLASS_BW, own_line(REGION, HOST_BASE - 1)), 40000);
+      env.apb.write(REG_SCRUB_RATE, 32'd1024);
+      env.apb.write(REG_SCRUB_CTRL, {24'(INTERVAL), 7'h0, 1'b1});
+
+      // Shortest host read delay from the queue to the end of its burst
+      host_delay = longint'(INTERVAL);
+      for (int index = 0; index < CALIBRATION; index++) begin
+        host_line = own_dline(host, own_line(REGION, HOST_BASE + 256 + 4 * index));
+        pushed    = cycle;
+        req       = send(host, OPC_READ, CLASS_LAT, own_line(REGION, HOST_BASE + 256 + 4 * index));
+        wait_burst(host_line, 0, 2000, host_end);
+        wait_answer(req);
+        if (host_end - pushed < host_delay) host_delay = host_end - pushed;
+        env.wait_cycles(40);
+      end
+      epm_log::info($sformatf(
+                    "host read: %0d cycles from the queue to the end of its burst", host_delay));
+
+      // The walker starts looking for line k exactly k intervals after line
+      // 0, and other traffic on the subchannel can only delay its burst, so
+      // the earliest burst end less k intervals is taken as its base.
+      walker_base = cycle + 4 * INTERVAL;
+      for (int line = 0; line < FIRST_LINE; line++) begin
+        wait_burst(own_dline(host, own_line(REGION, line)), 0, 4 * INTERVAL, scrub_end);
+        if (scrub_end - line * INTERVAL < walker_base) walker_base = scrub_end - line * INTERVAL;
+      end
+
+      hits   = 0;
+      trials = 0;
+      for (int k = FIRST_LINE; k < FIRST_LINE + MAX_TRIALS && hits < HITS_WANTED; k++) begin
+        scrub_line = own_dline(host, own_line(REGION, k));
+        host_line  = own_dline(host, own_line(REGION, HOST_BASE + (k ^ 4)));
+        trials++;
+
+        // Errors planted and the capture re-armed ahead of the walker
+        env.apb.write(REG_ERR_CLEAR, 32'(1) << CLEAR_REARM);
+        counter(REG_ERR_CE, base_ce);
+        counter(REG_ERR_UE, base_ue);
+        scrub_counts(base_scrub_ce, base_scrub_ue);
+        plant(scrub_line, k % BURST_BEATS, DOUBLE_CHECK_BIT);
+        plant(host_line, k % BURST_BEATS, DOUBLE_CHECK_BIT);
+        env.sb.poisoned[host_line] = 1'b1;
+        planted = stored(scrub_line);
+
+        // Host read sent to end with the walker's burst
+        offset = offsets[(k-FIRST_LINE)%offsets.size()];
+        target = walker_base + longint'(k * INTERVAL) - host_delay + longint'(offset);
+        if (cycle >= target) begin
+          epm_log::error($sformatf("trial %0d: send time passed before the errors were planted", k
+                         ));
+        end
+        while (cycle < target) env.wait_cycles(1);
+        pushed = cycle;
+        req    = send(host, OPC_READ, CLASS_LAT, own_line(REGION, HOST_BASE + (k ^ 4)));
+        wait_burst(scrub_line, pushed - INTERVAL, 4 * INTERVAL, scrub_end);
+        wait_burst(host_line, pushed, 4 * INTERVAL, host_end);
+        wait_answer(req);
+        env.wait_cycles(40);
+        if (host_end - pushed < host_delay) host_delay = host_end - pushed;
+        if (scrub_end - k * INTERVAL < walker_base) walker_base = scrub_end - k * INTERVAL;
+
+        // Outcome of section 5.4: poison to the host (scoreboard), both
+        // detections counted, no write-back, and the first one captured
+        counter(REG_ERR_CE, ce);
+        counter(REG_ERR_UE, ue);
+        scrub_counts(scrub_ce, scrub_ue);
+        env.apb.read(REG_FIRST_INFO, info);
+        lower_sc = dline_sc(scrub_line) < dline_sc(host_line) ? dline_sc(scrub_line) :
+            dline_sc(host_line);
+        expect_scrub = (scrub_end == host_end) ? dline_sc(scrub_line) < dline_sc(host_line) :
+            scrub_end < host_end;
+        epm_log::info($sformatf(
+                      "trial %0d: scrub burst sc %0d ends at %0d, host burst sc %0d at %0d (%0d), capture 0x%08h",
+                      k,
+                      dline_sc(
+                          scrub_line
+                      ),
+                      scrub_end,
+                      dline_sc(
+                          host_line
+                      ),
+                      host_end,
+                      host_end - scrub_end,
+                      info
+                      ));
+        if (ue - base_ue != 2 || scrub_ue - base_scrub_ue != 1 || ce != base_ce ||
+            scrub_ce != base_scrub_ce) begin
+          epm_log::error($sformatf(
+                         "trial %0d: UE +%0d, scrub UE +%0d, CE +%0d, expected +2, +1 and 0",
+                         k,
+                         ue - base_ue,
+                         scrub_ue - base_scrub_ue,
+                         ce - base_ce
+                         ));
+        end
+        if (stored(scrub_line) != planted) begin
+          epm_log::error(
+              $sformatf("trial %0d: uncorrectable %s was written back", k, dline_text(scrub_line)));
+        end
+        if (!info[0] || info[2:1] != 2'd1 || info[FIRST_SCRUB] != expect_scrub ||
+            info[5:4] != (expect_scrub ? dline_sc(
+                scrub_line
+            ) : dline_sc(
+                host_line
+            ))) begin
+          epm_log::error($sformatf(
+                         "trial %0d: capture 0x%08h, expected the %s UE of subchannel %0d",
+                         k,
+                         info,
+                         expect_scrub ? "scrub" : "host",
+                         expect_scrub ? dline_sc(
+                             scrub_line
+                         ) : dline_sc(
+                             host_line
+                         )
+                         ));
+        end
+        if (scrub_end == host_end) begin
+          hits++;
+          epm_log::info($sformatf(
+                        "trial %0d: both bursts ended in cycle %0d, capture kept subchannel %0d",
+                        k,
+                        scrub_end,
+                        lower_sc
+                        ));
+        end
+
+        // Lines restored for the rest of the run
+        plant(scrub_line, k % BURST_BEATS, DOUBLE_CHECK_BIT);
+        plant(host_line, k % BURST_BEATS, DOUBLE_CHECK_BIT);
+        env.sb.poisoned.delete(host_line);
+      end
+
+      env.apb.write(REG_SCRUB_CTRL, 32'h0);
+      epm_log::info($sformatf("%0d trials, %0d with both bursts in one cycle", trials, hits));
+      if (hits < HITS_WANTED) begin
+        epm_log::error($sformatf(
+                       "scrub and host bursts ended in one cycle in %0d of %0d trials, expected %0d",
+                       hits,
+                       trials,
+                       HITS_WANTED
+                       ));
+      end
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
   // Selection
   // ==========================================================================
 
   function automatic epm_test make_test(input string name, input epm_env env);
     epm_test_scrub_collide scrub_collide;
-    epm_test_scrub_owned   scrub_owned;
+    epm_test_scrub_owned scrub_owned;
+    epm_test_scrub_host_cycle scrub_host_cycle;
     case (name)
       "scrub_collide": begin
         scrub_collide = new(env);
@@ -420,6 +707,10 @@ package epm_tests_errlog_pkg;
       "scrub_owned": begin
         scrub_owned = new(env);
         return scrub_owned;
+      end
+      "scrub_host_cycle": begin
+        scrub_host_cycle = new(env);
+        return scrub_host_cycle;
       end
       default: return null;
     endcase
