@@ -1117,6 +1117,334 @@ package epm_tests_feature_pkg;
   endclass
 
   // ==========================================================================
+  // QoS settings applied by a shadow commit under traffic
+  // ==========================================================================
+
+  // A capped host runs at its token rate. Its rate and LAT_ENABLE are
+  // written to the shadow registers while it saturates and then committed,
+  // so the rate must stay the old one until the commit and be the new one
+  // after it, and its latency-class reads must turn from MALFORMED to OK at
+  // the same commit.
+  class epm_test_qos_commit extends epm_feature_test;
+    localparam int  OLD_RATE       = 16;
+    localparam int  NEW_RATE       = 40;
+    localparam real RATE_TOLERANCE = 0.05;
+    localparam int  PROBE_GAP      = 150;
+    localparam int  SETTLE         = 400;
+
+    epm_host_req probes[$];
+    bit          probing;
+
+    function new(input epm_env env);
+      super.new(env);
+    endfunction
+
+    function epm_traffic_source saturate(input int host, input int regions);
+      epm_traffic_source traffic;
+      traffic              = own_traffic(env.agent_of(host).port, -1);
+      traffic.read_percent = 100;
+      traffic.lat_percent  = 0;
+      traffic.idle_percent = 0;
+      traffic.hot_percent  = 0;
+      traffic.regions      = regions;
+      traffic.hosts.push_back(host);
+      return traffic;
+    endfunction
+
+    // Latency-class reads of the capped host, queued beside its traffic
+    task probe_loop(input int host);
+      epm_host_agent agent;
+      epm_host_req   req;
+      int            line;
+      agent = env.agent_of(host);
+      line  = 0;
+      while (probing) begin
+        req      = new(OPC_READ, CLASS_LAT, own_line(line % 4, 37 * line % 1024));
+        req.host = epm_host_t'(host);
+        agent.urgent.push_back(req);
+        probes.push_back(req);
+        line++;
+        env.wait_cycles(PROBE_GAP);
+      end
+    endtask
+
+    // Bandwidth-class lines answered for the host over a window, in lines
+    // per core cycle; the latency-class probes are not counted
+    task measure(input int host, input int window, output real rate);
+      int      start_count;
+      int      probes_in;
+      realtime first;
+      realtime last;
+      start_count = env.sb.host_answered[host];
+      first       = $realtime;
+      env.wait_cycles(window);
+      last      = $realtime;
+      probes_in = 0;
+      foreach (probes[index]) begin
+        if (probes[index].answered > first && probes[index].answered <= last) probes_in++;
+      end
+      rate = real'(env.sb.host_answered[host] - start_count - probes_in) / window;
+    endtask
+
+    function void check_rate(input int host, input real rate, input int programmed,
+                             input string when);
+      real expected;
+      expected = real'(programmed) / 256.0;
+      epm_log::info($sformatf("capped host %0d %s: %.4f lines per cycle, expected %.4f", host,
+                              when, rate, expected));
+      if (rate > expected * (1.0 + RATE_TOLERANCE) || rate < expected * (1.0 - RATE_TOLERANCE)) begin
+        epm_log::error($sformatf("capped host %0d %s ran at %.4f lines per cycle, expected %.4f within %0.0f%%",
+                                 host, when, rate, expected, 100.0 * RATE_TOLERANCE));
+      end
+    endfunction
+
+    // Probes sent and answered wholly under one setting must carry its
+    // outcome; those that met a commit may carry either.
+    function void check_probes(input realtime enable_start, input realtime enable_end,
+                               input realtime disable_start, input realtime disable_end,
+                               output int malformed, output int accepted);
+      malformed = 0;
+      accepted  = 0;
+      foreach (probes[index]) begin
+        epm_host_req req;
+        req = probes[index];
+        if (req.port < 0) continue;
+        if (req.sent > enable_end && req.answered < disable_start) begin
+          if (req.rsp_status != STS_OK) begin
+            epm_log::error($sformatf("%s: %s while LAT_ENABLE was committed as 1", req.text(),
+                                     req.rsp_status.name()));
+          end else accepted++;
+        end else if (req.answered < enable_start || req.sent > disable_end) begin
+          if (req.rsp_status != STS_MALFORMED) begin
+            epm_log::error($sformatf("%s: %s while LAT_ENABLE was committed as 0", req.text(),
+                                     req.rsp_status.name()));
+          end else malformed++;
+        end
+      end
+    endfunction
+
+    virtual task run();
+      epm_traffic_source capped_traffic;
+      epm_traffic_source other_traffic;
+      epm_host_setup     setup;
+      int                capped;
+      int                other;
+      int                window;
+      int                malformed;
+      int                accepted;
+      real               rate;
+      realtime           enable_start;
+      realtime           enable_end;
+      realtime           disable_start;
+      realtime           disable_end;
+      use_queues();
+      capped = mem(0);
+      other  = mem(1);
+      window = plusarg_int("qos_window", 3000);
+      setup  = env.setup.host[capped];
+      setup.qos.cap_mode   = 1'b1;
+      setup.qos.token_rate = 16'(OLD_RATE);
+      setup.qos.lat_enable = 1'b0;
+      for (int port = 0; port < env.ports; port++) env.agents[port].knobs.rsp_slots = 32;
+      env.bring_up();
+
+      // Cleared regions, so that reads go to the DRAM
+      for (int region = 0; region < 4; region++) begin
+        void'(send(capped, OPC_WRITE, CLASS_BW, own_line(region, 0)));
+        void'(send(other, OPC_WRITE, CLASS_BW, own_line(region, 0)));
+      end
+      env.wait_quiet();
+
+      // Another host's traffic keeps the block busy throughout
+      other_traffic              = saturate(other, 4);
+      other_traffic.read_percent = 70;
+      other_traffic.idle_percent = 40;
+      env.agent_of(other).source = other_traffic;
+      capped_traffic             = saturate(capped, 4);
+      env.agent_of(capped).source = capped_traffic;
+      probing = 1'b1;
+      fork
+        probe_loop(capped);
+      join_none
+      env.wait_cycles(2000);
+
+      // Old settings live
+      measure(capped, window, rate);
+      check_rate(capped, rate, OLD_RATE, "before the shadow write");
+
+      // New settings in the shadow registers only
+      setup.qos.token_rate = 16'(NEW_RATE);
+      setup.qos.lat_enable = 1'b1;
+      env.fw.program_host(capped, setup);
+      measure(capped, window, rate);
+      check_rate(capped, rate, OLD_RATE, "with new settings in the shadow registers");
+
+      // Committed
+      enable_start = $realtime;
+      env.fw.commit();
+      enable_end = $realtime;
+      env.wait_cycles(SETTLE);
+      measure(capped, window, rate);
+      check_rate(capped, rate, NEW_RATE, "after the commit");
+
+      // Back to the old settings with a second commit
+      setup.qos.token_rate = 16'(OLD_RATE);
+      setup.qos.lat_enable = 1'b0;
+      env.fw.program_host(capped, setup);
+      measure(capped, window / 2, rate);
+      check_rate(capped, rate, NEW_RATE, "with the old settings in the shadow registers");
+      disable_start = $realtime;
+      env.fw.commit();
+      disable_end = $realtime;
+      env.wait_cycles(SETTLE);
+      measure(capped, window, rate);
+      check_rate(capped, rate, OLD_RATE, "after the second commit");
+
+      probing = 1'b0;
+      capped_traffic.remaining = 0;
+      other_traffic.remaining  = 0;
+      env.wait_quiet();
+
+      // The class switched at the commits and only there
+      check_probes(enable_start, enable_end, disable_start, disable_end, malformed, accepted);
+      epm_log::info($sformatf("%0d latency-class probes: %0d MALFORMED while disabled, %0d OK while enabled",
+                              probes.size(), malformed, accepted));
+      if (malformed < 8 || accepted < 8) begin
+        epm_log::error($sformatf("too few probes on each side of the commits (%0d MALFORMED, %0d OK)",
+                                 malformed, accepted));
+      end
+      check_credits_home();
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // Writes held by the token bucket across a restart of their extent
+  // ==========================================================================
+
+  // A capped host with an empty bucket keeps its writes in its QoS queue
+  // while its own extent is reassigned to it, or released and added back.
+  // Every request admitted after the command gets ACCESS, and the command
+  // ends only when every request admitted before it has finished, so an OK
+  // write completion well after the end breaks the rule. A write that did
+  // complete OK must then be read back, before and after the restarted
+  // clear has passed its region.
+  class epm_test_held_write_reassign extends epm_feature_test;
+    localparam int HELD_RATE    = 2;
+    localparam int HELD_WRITES  = 8;
+    // Completion after the command end, in core cycles, beyond which a
+    // write cannot have been admitted before the command
+    localparam int END_MARGIN   = 200;
+    // The clear walks regions from 0 upwards, about 3,400 cycles each
+    localparam int CLEAR_PASSED = 12000;
+
+    function new(input epm_env env);
+      super.new(env);
+    endfunction
+
+    task restart_case(input int host, input int first_line, input bit reassign);
+      epm_host_req writes    [$];
+      bit          late_write[$];
+      epm_host_req reads [$];
+      epm_host_req req;
+      epm_extres_e expected;
+      int          extent;
+      int          waited;
+      int          late;
+      int          late_ok;
+      realtime     ended;
+      string       name;
+      extent = own_extent(host);
+      name   = reassign ? "reassign to the same host" : "release and add back";
+
+      // Region 0 cleared by a first write, which parks until it is
+      wait_answer(send(host, OPC_WRITE, CLASS_BW, own_line(0, first_line + 63)), 40000);
+      env.wait_cycles(400);
+
+      // Writes behind an empty bucket
+      for (int index = 0; index < HELD_WRITES; index++) begin
+        writes.push_back(send(host, OPC_WRITE, CLASS_BW, own_line(0, first_line + index)));
+      end
+      env.wait_cycles(60);
+      if (reassign) begin
+        command_start(EXTCMD_REASSIGN, host, extent, 1'b0, expected);
+        command_wait(name, expected, 20000, waited);
+      end else begin
+        command_start(EXTCMD_RELEASE, host, extent, 1'b0, expected);
+        command_wait(name, expected, 20000, waited);
+        ended = $realtime;
+        command_start(EXTCMD_ADD, host, extent, 1'b0, expected);
+        command_wait(name, expected, 20000, waited);
+      end
+      if (reassign) ended = $realtime;
+      env.fw.check_extent(extent);
+      foreach (writes[index]) wait_answer(writes[index], 20000);
+
+      late    = 0;
+      late_ok = 0;
+      foreach (writes[index]) begin
+        req = writes[index];
+        late_write.push_back(req.answered > ended + END_MARGIN * CORE_PERIOD_PS);
+        if (!late_write[index]) continue;
+        late++;
+        if (req.rsp_status == STS_OK) begin
+          late_ok++;
+          epm_log::error($sformatf("%s: %s completed OK %0.0f cycles after the command ended",
+                                   name, req.text(), (req.answered - ended) / CORE_PERIOD_PS));
+        end
+      end
+      epm_log::info($sformatf("%s: %0d of %0d held writes answered after the command ended, %0d of them OK",
+                              name, late, HELD_WRITES, late_ok));
+      if (late < 2) begin
+        epm_log::error($sformatf("%s: only %0d writes were still held when the command ended",
+                                 name, late));
+      end
+
+      // A write completed OK after the command belongs to the new tenure
+      // and is read back, then again once the clear has passed its region.
+      // Writes completed before it are left to the scoreboard, since the
+      // restart may zero them.
+      for (int pass = 0; pass < 2; pass++) begin
+        reads.delete();
+        foreach (writes[index]) begin
+          reads.push_back(send(host, OPC_READ, CLASS_LAT, writes[index].addr));
+        end
+        foreach (reads[index]) wait_answer(reads[index], 20000);
+        foreach (writes[index]) begin
+          if (!late_write[index] || writes[index].rsp_status != STS_OK) continue;
+          if (reads[index].rsp_status != STS_OK || reads[index].rsp_data != writes[index].data) begin
+            epm_log::error($sformatf("%s: read %0d of a write completed OK at %t: %s, data %s",
+                                     name, pass, writes[index].answered,
+                                     reads[index].rsp_status.name(),
+                                     reads[index].rsp_data == '0 ? "zero" :
+                                     reads[index].rsp_data == writes[index].data ? "written" :
+                                     "other"));
+          end
+        end
+        if (pass == 0) env.wait_cycles(CLEAR_PASSED);
+      end
+      env.wait_quiet();
+    endtask
+
+    virtual task run();
+      epm_host_setup setup;
+      int            host;
+      use_queues();
+      host  = mem(0);
+      setup = env.setup.host[host];
+      setup.qos.cap_mode    = 1'b1;
+      setup.qos.token_rate  = 16'(HELD_RATE);
+      setup.qos.token_depth = 16'd1;
+      env.bring_up();
+
+      restart_case(host, 0, 1'b1);
+      restart_case(host, 16, 1'b0);
+      check_credits_home();
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
   // Selection
   // ==========================================================================
 
@@ -1131,6 +1459,8 @@ package epm_tests_feature_pkg;
     epm_test_shadow_commit   shadow_commit;
     epm_test_qos_tokens      qos_tokens;
     epm_test_histogram       histogram;
+    epm_test_qos_commit      qos_commit;
+    epm_test_held_write_reassign held_write_reassign;
     case (name)
       "corner_release_reads": begin
         release_reads = new(env);
@@ -1171,6 +1501,14 @@ package epm_tests_feature_pkg;
       "histogram": begin
         histogram = new(env);
         return histogram;
+      end
+      "qos_commit": begin
+        qos_commit = new(env);
+        return qos_commit;
+      end
+      "held_write_reassign": begin
+        held_write_reassign = new(env);
+        return held_write_reassign;
       end
       default: return null;
     endcase

@@ -71,3 +71,15 @@ direct_histogram_ARGS  := +test=histogram +verilator+seed+43 $(TOP_RUN)
 TOP_TESTS += switched_histogram
 switched_histogram_BUILD := switched
 switched_histogram_ARGS  := +test=histogram +verilator+seed+44 $(TOP_RUN)
+
+# ---- QoS settings by shadow commit ----
+TOP_TESTS += direct_qos_commit
+direct_qos_commit_BUILD := direct
+direct_qos_commit_ARGS  := +test=qos_commit +verilator+seed+45 $(TOP_RUN)
+
+# ---- Held write across a restart of its extent ----
+TOP_TESTS += direct_held_write_reassign
+direct_held_write_reassign_BUILD := direct
+direct_held_write_reassign_ARGS  := +test=held_write_reassign +verilator+seed+47 $(TOP_RUN)
+# Known failure: a write held in its QoS queue across a Reassign of its extent to its own host, or a Release and Add back, completes OK after the command ended and its line then reads zeros
+direct_held_write_reassign_XFAIL := 1
