@@ -88,6 +88,39 @@ package epm_tests_feature_pkg;
     endfunction
   endclass
 
+  // Several sources on one port, asked in turn, so that every host of a
+  // switched port can use either lane
+  class epm_mixed_source extends epm_host_source;
+    epm_host_source parts[$];
+    int             turn;
+    int             lane_count[MAX_HOSTS][LANES_MAX];
+
+    function new();
+      turn = 0;
+      foreach (lane_count[host, lane]) lane_count[host][lane] = 0;
+    endfunction
+
+    virtual function int pending();
+      int total;
+      total = 0;
+      foreach (parts[index]) total += parts[index].pending();
+      return total;
+    endfunction
+
+    virtual function epm_host_req next(input int lane, input realtime now);
+      epm_host_req req;
+      for (int tried = 0; tried < parts.size(); tried++) begin
+        req  = parts[turn].next(lane, now);
+        turn = (turn + 1) % parts.size();
+        if (req != null) begin
+          lane_count[int'(req.host)][lane]++;
+          return req;
+        end
+      end
+      return null;
+    endfunction
+  endclass
+
   // ==========================================================================
   // Release with reads in flight
   // ==========================================================================
@@ -728,6 +761,7 @@ package epm_tests_feature_pkg;
     virtual task run();
       epm_traffic_source reader;
       epm_traffic_source others[DIRECT_PORTS];
+      epm_mixed_source   mixed;
       epm_haddr_t        lines[$];
       int                host;
       int                port;
@@ -744,6 +778,15 @@ package epm_tests_feature_pkg;
         void'(send(host, OPC_WRITE, CLASS_BW, own_line(0, 8 * line)));
         void'(send(host, OPC_WRITE, CLASS_BW, haddr_make(UNIT_FREE, 0, 8 * line)));
       end
+
+      // The hosts of a switched port share its lanes, so a host whose writes
+      // park on an uncleared region would hold both lanes. Their traffic
+      // stays in a region cleared here.
+      if (env.switched) begin
+        for (int index = 1; index <= 2; index++) begin
+          void'(send(mem(index), OPC_WRITE, CLASS_BW, own_line(0, 1)));
+        end
+      end
       env.wait_quiet();
       settings(host, 1'b0);
       env.fw.program_host(host, env.setup.host[host]);
@@ -758,12 +801,26 @@ package epm_tests_feature_pkg;
       reader = line_traffic(host, lines, 50);
       queue[env.agent_of(host).port].items[env.lane_of(host)].delete();
       env.agent_of(host).source = reader;
-      for (int index = 1; index <= 2; index++) begin
-        port                      = env.agent_of(mem(index)).port;
-        others[port]              = own_traffic(port, -1);
-        others[port].lat_percent  = 0;
-        others[port].hosts.push_back(mem(index));
-        env.agents[port].source = others[port];
+      if (env.switched) begin
+        // One port: the reader and two other hosts share both lanes
+        mixed = new();
+        mixed.parts.push_back(reader);
+        for (int index = 1; index <= 2; index++) begin
+          others[index]             = own_traffic(0, -1);
+          others[index].lat_percent = 0;
+          others[index].regions     = 1;
+          others[index].hosts.push_back(mem(index));
+          mixed.parts.push_back(others[index]);
+        end
+        env.agents[0].source = mixed;
+      end else begin
+        for (int index = 1; index <= 2; index++) begin
+          port                      = env.agent_of(mem(index)).port;
+          others[port]              = own_traffic(port, -1);
+          others[port].lat_percent  = 0;
+          others[port].hosts.push_back(mem(index));
+          env.agents[port].source = others[port];
+        end
       end
 
       for (int round = 0; round < rounds; round++) begin
@@ -779,6 +836,15 @@ package epm_tests_feature_pkg;
                               rounds, env.sb.commit_caught));
       if (env.sb.commit_caught < rounds) begin
         epm_log::error($sformatf("only %0d requests were live across a commit", env.sb.commit_caught));
+      end
+      if (env.switched) begin
+        for (int index = 0; index <= 2; index++) begin
+          epm_log::info($sformatf("host %0d: %0d requests on lane 0, %0d on lane 1", mem(index),
+                                  mixed.lane_count[mem(index)][0], mixed.lane_count[mem(index)][1]));
+          if (mixed.lane_count[mem(index)][0] < rounds || mixed.lane_count[mem(index)][1] < rounds) begin
+            epm_log::error($sformatf("host %0d did not use both lanes", mem(index)));
+          end
+        end
       end
       env.finish();
     endtask

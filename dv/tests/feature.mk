@@ -77,6 +77,10 @@ TOP_TESTS += direct_qos_commit
 direct_qos_commit_BUILD := direct
 direct_qos_commit_ARGS  := +test=qos_commit +verilator+seed+45 $(TOP_RUN)
 
+TOP_TESTS += switched_shadow_commit
+switched_shadow_commit_BUILD := switched
+switched_shadow_commit_ARGS  := +test=shadow_commit +verilator+seed+46 $(TOP_RUN)
+
 # ---- Held write across a restart of its extent ----
 TOP_TESTS += direct_held_write_reassign
 direct_held_write_reassign_BUILD := direct
