@@ -1401,8 +1401,6 @@ package epm_tests_feature_pkg;
     // Completion after the command end, in core cycles, beyond which a
     // write cannot have been admitted before the command
     localparam int END_MARGIN   = 200;
-    // The clear walks regions from 0 upwards, about 3,400 cycles each
-    localparam int CLEAR_PASSED = 12000;
 
     function new(input epm_env env);
       super.new(env);
@@ -1487,7 +1485,11 @@ package epm_tests_feature_pkg;
                                      "other"));
           end
         end
-        if (pass == 0) env.wait_cycles(CLEAR_PASSED);
+        // A write to another line of the region parks until the restarted
+        // clear has passed it
+        if (pass == 0) begin
+          wait_answer(send(host, OPC_WRITE, CLASS_BW, own_line(0, first_line + 40)), 40000);
+        end
       end
       env.wait_quiet();
     endtask
