@@ -1392,9 +1392,9 @@ package epm_tests_feature_pkg;
   // while its own extent is reassigned to it, or released and added back.
   // Every request admitted after the command gets ACCESS, and the command
   // ends only when every request admitted before it has finished, so an OK
-  // write completion well after the end breaks the rule. A write that did
-  // complete OK must then be read back, before and after the restarted
-  // clear has passed its region.
+  // write completion well after the end breaks the rule. Such a write, if
+  // it did complete OK, must then read back with its data, before and after
+  // the restarted clear has passed its region.
   class epm_test_held_write_reassign extends epm_feature_test;
     localparam int HELD_RATE    = 2;
     localparam int HELD_WRITES  = 8;
