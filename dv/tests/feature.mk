@@ -85,5 +85,3 @@ switched_shadow_commit_ARGS  := +test=shadow_commit +verilator+seed+46 $(TOP_RUN
 TOP_TESTS += direct_held_write_reassign
 direct_held_write_reassign_BUILD := direct
 direct_held_write_reassign_ARGS  := +test=held_write_reassign +verilator+seed+47 $(TOP_RUN)
-# Known failure: a write held in its QoS queue across a Reassign of its extent to its own host, or a Release and Add back, completes OK after the command ended and its line then reads zeros
-direct_held_write_reassign_XFAIL := 1
