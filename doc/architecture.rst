@@ -110,6 +110,13 @@ Each park keeps the extent of its write. A park whose extent is no longer in a
 clear slot is released at once, so a Release or Reassign sends every write parked
 on the extent back to stage B, which answers ACCESS.
 
+When the drain epoch of a Release or Reassign flips, the pool marks the header of
+every request of that extent it holds, and of one arriving in that cycle, as
+stale. A parked write with a stale header is released at once even when a Reassign
+keeps the extent's clear slot, and stage B answers every stale host request with
+ACCESS. The owner check alone would admit a request of a host that gets its own
+extent back, and the restarted clear would later zero its write.
+
 The background clear competes at two ranks. Behind its minimum rate it ranks above
 the bandwidth class. Otherwise it is granted only to a subchannel with no read in
 the tracker or the admission pipeline and fewer than 8 writes, so that it fills
