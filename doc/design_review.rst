@@ -191,3 +191,34 @@ every zero write and leaves every extent Free, so no slot survives the reset.
 A timing register may only be written while ``CTRL.ENABLE`` is 0, and the
 specification does not say whether a firmware-queue command issued before the
 write is timed with the old or the new value, which is left to firmware.
+
+4 Findings during Implementation
+================================
+
+The cases below were found by reasoning about the design while it was built, not
+by a separate review. Each gives the failing case, its severity, the outcome and
+the test that covers it.
+
+.. table:: Findings during implementation
+
+   =====  ===========================================  ==========  ===========================================  ==========================================
+   ID     Failing case                                 Severity    Outcome                                      Covered by
+   =====  ===========================================  ==========  ===========================================  ==========================================
+   R4-1   A capped host's write waits in its QoS       Data loss   Fixed. When the drain epoch flips, the       ``qos`` (stale requests),
+          queue with an empty bucket while firmware                pool marks the extent's pooled requests      ``direct_held_write_reassign``
+          reassigns its extent to the same host. The               stale, a stale parked write leaves its
+          stage-B owner check passes, the write is                 park at once, and stage B answers a
+          admitted OK after the command has ended,                 stale host request with ACCESS
+          and the restarted clear zeroes the line
+   R4-2   A row-hit read stream to one bank whose      Target      None yet. The age bound of the interface     None. Listed in the README's known
+          own entries reach ``RD_AGE_CAP``, and an     miss        specification, section 12.4, excludes a      issues
+          aged read that misses the row. Aged hits                 second aged request, so the case has no
+          outrank the aged miss, even younger ones,                bound
+          so the miss cannot precharge the row while
+          aged hits keep arriving
+   R4-3   A lone read to a row that the next read of   Bandwidth   None yet. Section 12.4 of the interface      ``direct_corner_page_close`` checks the
+          its host will hit. The read carries                      specification states the rule, so the        rule as stated. The page timer has no
+          auto-precharge because no other queued                   adaptive page timer acts only on rows that   top-level test
+          request hits the row, so a serial row-hit                no queued request closes
+          stream never finds its row open
+   =====  ===========================================  ==========  ===========================================  ==========================================
