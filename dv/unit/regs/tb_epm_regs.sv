@@ -5,10 +5,13 @@
 module tb_epm_regs;
   import epm_pkg::*;
   import epm_reg_pkg::*;
+  import epm_tb_util_pkg::*;
 
   parameter bit SWITCHED = 1'b0;
   localparam int NLANES = SWITCHED ? 2 : 4;
   localparam int HOSTS_USED = SWITCHED ? 16 : 4;
+  localparam int HALF_PERIOD = 833;
+  localparam longint WATCHDOG_TIME = 64'd200_000 * 2 * HALF_PERIOD;
 
   // ID, STATUS, TEMP, EXT_STATUS, EXT_INFO, ERR_UE and FIRST_INFO
   localparam logic [15:0] READ_ONLY[7] = '{
@@ -60,9 +63,8 @@ module tb_epm_regs;
   epm_lat_sample_t    [     NLANES-1:0]      lat;
   logic               [     NLANES-1:0]      lane_ready;
 
-  int                                        errors = 0;
-  int                                        checks = 0;
   int                                        ext_pulses = 0;
+  epm_rng                                    rng = new(32'd4711);
 
   epm_regs #(
       .NLANES  (NLANES),
@@ -109,7 +111,7 @@ module tb_epm_regs;
   );
 
   initial clk = 1'b0;
-  always #833 clk = ~clk;
+  always #HALF_PERIOD clk = ~clk;
 
   always @(posedge clk) if (ext_cmd_valid) ext_pulses++;
 
@@ -117,10 +119,7 @@ module tb_epm_regs;
   always @(posedge clk) if (count_clear == '1) clear_pulses++;
 
   // ---- Watchdog ----
-  initial begin
-    repeat (200000) @(posedge clk);
-    $fatal(1, "tb_epm_regs: watchdog expired");
-  end
+  initial watchdog("tb_epm_regs", WATCHDOG_TIME);
 
   // ---- APB tasks ----
   task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
@@ -165,14 +164,6 @@ module tb_epm_regs;
     rd(addr, data);
     check(data === value, $sformatf("%s at %h read %h, expected %h", what, addr, data, value));
   endtask
-
-  function automatic void check(input bit ok, input string message);
-    checks++;
-    if (!ok) begin
-      errors++;
-      $error("tb_epm_regs: %s", message);
-    end
-  endfunction
 
   // ---- Reset values from the register map ----
   typedef struct {
@@ -259,7 +250,7 @@ module tb_epm_regs;
     // ---- Read and write back ----
     for (int round = 0; round < 20; round++) begin
       logic [31:0] value;
-      value = $urandom();
+      value = rng.next();
       wr(16'h0100, value);
       expect_rd(16'h0100, value, "TIM0");
       check(timing.t_rcd == value[7:0] && timing.t_rc == value[31:24], "TIM0 output");
@@ -425,10 +416,7 @@ module tb_epm_regs;
     repeat (4) @(posedge clk);
     expect_rd(16'h012C, 32'h2, "TEMP");
 
-    if (errors != 0) $fatal(1, "tb_epm_regs: %0d of %0d checks failed", errors, checks);
-    $display("tb_epm_regs: %0d checks", checks);
-    $display("TEST PASSED");
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -4,6 +4,7 @@
 
 module tb_epm_tracker;
   import epm_pkg::*;
+  import epm_tb_util_pkg::*;
 
   localparam int NLANES = 4;
   localparam int SC = SUBCHANNELS;
@@ -25,6 +26,11 @@ module tb_epm_tracker;
   logic rst_n = 1'b0;
 
   always #5 clk = !clk;
+
+  // ---- Random source and watchdog ----
+  epm_rng rng;
+
+  initial watchdog("tb_epm_tracker", 64'(RANDOM_CYCLES + DRAIN_LIMIT + 10000) * 10);
 
   // ---- DUT ----
   logic             [            1:0]              adm_valid;
@@ -218,7 +224,7 @@ module tb_epm_tracker;
   function automatic epm_line_t random_line();
     epm_line_t value;
     for (int w = 0; w < LINE_BITS / 32; w++) begin
-      value[w*32+:32] = $urandom;
+      value[w*32+:32] = rng.next();
     end
     return value;
   endfunction
@@ -259,7 +265,7 @@ module tb_epm_tracker;
 
   function automatic int free_tag(int lane);
     int start;
-    start = $urandom_range(TAGS - 1);
+    start = rng.below(TAGS);
     for (int i = 0; i < TAGS; i++) begin
       if (tag_state[lane][(start+i)%TAGS] == 0) begin
         return (start + i) % TAGS;
@@ -286,9 +292,8 @@ module tb_epm_tracker;
           clear_lines[sc].push_back(make_line(CLEAR_EXTENT, region, sc, 0, i));
         end
       end
-      bad_lines[sc].push_back(make_line(FREE_EXTENT, $urandom_range(4095), sc, $urandom_range(15),
-                                        0));
-      bad_lines[sc].push_back(make_line(DRAIN_EXTENT, $urandom_range(4095), sc, 0, 1));
+      bad_lines[sc].push_back(make_line(FREE_EXTENT, rng.below(4096), sc, rng.below(16), 0));
+      bad_lines[sc].push_back(make_line(DRAIN_EXTENT, rng.below(4096), sc, 0, 1));
       // Another host's extent, used by a host that does not own it
       bad_lines[sc].push_back(make_line(HOST_EXTENT + 3, 0, sc, 1, 1));
     end
@@ -315,7 +320,7 @@ module tb_epm_tracker;
     epm_dec_req_t candidates[$];
 
     if (bad) begin
-      req = bad_lines[sc][$urandom_range(bad_lines[sc].size()-1)];
+      req = bad_lines[sc][rng.below(bad_lines[sc].size())];
       if (req.extent == 9'(HOST_EXTENT + 3) && lane == 3) begin
         req = bad_lines[sc][0];
       end
@@ -329,11 +334,11 @@ module tb_epm_tracker;
           end
         end
       end
-      req = candidates[$urandom_range(candidates.size()-1)];
+      req = candidates[rng.below(candidates.size())];
     end
     req.source    = SRC_HOST;
     req.is_write  = is_write;
-    req.cls       = ($urandom_range(3) == 0) ? CLASS_LAT : CLASS_BW;
+    req.cls       = (rng.below(4) == 0) ? CLASS_LAT : CLASS_BW;
     req.lane      = epm_lane_t'(lane);
     req.host      = epm_host_t'(lane);
     req.uncleared = zero_region(req);
@@ -367,8 +372,8 @@ module tb_epm_tracker;
       bit           bad;
       epm_dec_req_t req;
 
-      if ($urandom_range(99) >= 75) continue;
-      sc = $urandom_range(SC - 1);
+      if (rng.below(100) >= 75) continue;
+      sc = rng.below(SC);
       if (sc_used[sc]) continue;
 
       // Only a pending scrub write-back goes out during the final drain
@@ -384,7 +389,7 @@ module tb_epm_tracker;
       end
 
       // Zero writes of the region being cleared
-      if (clear_stage == 1 && k == 0 && $urandom_range(3) == 0 && entry_free(sc, 1'b1)) begin
+      if (clear_stage == 1 && k == 0 && rng.below(4) == 0 && entry_free(sc, 1'b1)) begin
         for (int i = 0; i < CLEAR_LINES_PER_SC; i++) begin
           if (clear_lines[sc][i].region == 12'd2 && !clear_sent[sc][i]) begin
             req               = clear_lines[sc][i];
@@ -401,13 +406,11 @@ module tb_epm_tracker;
       end
 
       // Patrol scrub read, one line at a time, and its write-back
-      if (!scrub_open && !scrub_wb_pending && !scrub_driven && $urandom_range(
-              99
-          ) == 0 && entry_free(
+      if (!scrub_open && !scrub_wb_pending && !scrub_driven && rng.below(100) == 0 && entry_free(
               sc, 1'b0
           )) begin
         scrub_driven = 1'b1;
-        req          = host_lines[$urandom_range(NLANES-1)][sc][$urandom_range(LINES_PER_SC-1)];
+        req          = host_lines[rng.below(NLANES)][sc][rng.below(LINES_PER_SC)];
         req.source   = SRC_SCRUB;
         req.is_write = 1'b0;
         req.cls      = CLASS_BW;
@@ -427,12 +430,12 @@ module tb_epm_tracker;
         continue;
       end
 
-      lane = $urandom_range(NLANES - 1);
+      lane = rng.below(NLANES);
       if (lane_flushing[lane]) continue;
       tag = free_tag(lane);
       if (tag < 0) continue;
-      is_write = ($urandom_range(99) < 40);
-      bad      = ($urandom_range(99) < 3);
+      is_write = (rng.below(100) < 40);
+      bad      = (rng.below(100) < 3);
       if (!entry_free(sc, is_write)) continue;
       req                  = host_request(lane, is_write, bad, sc);
       req.tag              = epm_tag_t'(tag);
@@ -556,14 +559,14 @@ module tb_epm_tracker;
           end
         end
       end
-      if (traffic_on && $urandom_range(2999) == 0) begin
+      if (traffic_on && rng.below(3000) == 0) begin
         int lane;
-        lane = $urandom_range(NLANES - 1);
+        lane = rng.below(NLANES);
         if (!lane_flushing[lane]) start_lane_reset(lane);
       end
 
       // Drain epoch flips
-      if (traffic_on && $urandom_range(499) == 0) begin
+      if (traffic_on && rng.below(500) == 0) begin
         epoch = !epoch;
         epoch_flips++;
       end
@@ -588,27 +591,25 @@ module tb_epm_tracker;
         col_issue[sc] = '0;
         if (sched_stall[sc] > 0) begin
           sched_stall[sc]--;
-        end else if ($urandom_range(999) < 5) begin
-          sched_stall[sc] = $urandom_range(150);
+        end else if (rng.below(1000) < 5) begin
+          sched_stall[sc] = rng.below(151);
         end
-        if (!sched_hold[sc] && sched_stall[sc] == 0 && $urandom_range(99) < 60) begin
+        if (!sched_hold[sc] && sched_stall[sc] == 0 && rng.below(100) < 60) begin
           int ready_writes[$];
           ready_writes.delete();
           foreach (sched_writes[sc][i]) begin
             if (!wr_blocked[sc][sched_writes[sc][i]]) ready_writes.push_back(i);
           end
-          if (sched_reads[sc].size() > 0 && (ready_writes.size() == 0 || $urandom_range(
-                  1
-              ) == 0)) begin
+          if (sched_reads[sc].size() > 0 && (ready_writes.size() == 0 || rng.below(2) == 0)) begin
             int pick;
-            pick = $urandom_range(sched_reads[sc].size() - 1);
+            pick = rng.below(sched_reads[sc].size());
             col_issue[sc].valid    = 1'b1;
             col_issue[sc].is_write = 1'b0;
             col_issue[sc].index    = epm_entry_t'(sched_reads[sc][pick]);
             sched_reads[sc].delete(pick);
           end else if (ready_writes.size() > 0) begin
             int pick;
-            pick = ready_writes[$urandom_range(ready_writes.size() - 1)];
+            pick = ready_writes[rng.below(ready_writes.size())];
             col_issue[sc].valid    = 1'b1;
             col_issue[sc].is_write = 1'b1;
             col_issue[sc].index    = epm_entry_t'(sched_writes[sc][pick]);
@@ -657,7 +658,7 @@ module tb_epm_tracker;
       end
 
       for (int lane = 0; lane < NLANES; lane++) begin
-        line_ready[lane] = ($urandom_range(99) < 70);
+        line_ready[lane] = (rng.below(100) < 70);
       end
     end
   end
@@ -735,7 +736,7 @@ module tb_epm_tracker;
         rd_expect[sc][index] = local_expect_data[sc];
         rd_key[sc][index] = local_expect_key[sc];
         local_req[sc].push_back(local_rd[sc]);
-        local_due[sc].push_back(int'(cycle) + $urandom_range(1, 12));
+        local_due[sc].push_back(int'(cycle) + rng.range(1, 12));
         local_expect[sc] = 1'b0;
       end
     end
@@ -817,7 +818,7 @@ module tb_epm_tracker;
         rd_needs_rd[sc][index] = 1'b0;
         for (int w = 0; w < ENTRIES; w++) wr_war[sc][w][index] = 1'b0;
         last_line_due[sc] = (last_line_due[sc] > int'(cycle) + 4) ? last_line_due[sc] :
-            int'(cycle) + 4 + $urandom_range(20);
+            int'(cycle) + 4 + rng.below(21);
         line_due[sc].push_back(last_line_due[sc]);
         line_index[sc].push_back(index);
         line_data[sc].push_back(dram_mem[rd_key[sc][index]]);
@@ -837,7 +838,7 @@ module tb_epm_tracker;
         end
         dram_mem[wr_key[sc][index]] = wbuf[sc][index];
         last_done_due[sc] = (last_done_due[sc] >= int'(cycle) + 3) ? last_done_due[sc] + 1 :
-            int'(cycle) + 3 + $urandom_range(15);
+            int'(cycle) + 3 + rng.below(16);
         done_due[sc].push_back(last_done_due[sc]);
         done_index[sc].push_back(index);
       end
@@ -1042,9 +1043,9 @@ module tb_epm_tracker;
         if (scrub_line.cancelled != scrub_written) fail("scrub line cancel flag is wrong");
         scrub_open  = 1'b0;
         scrub_value = scrub_line.data;
-        if (!scrub_line.cancelled || $urandom_range(1) == 0) begin
+        if (!scrub_line.cancelled || rng.below(2) == 0) begin
           scrub_wb_pending = 1'b1;
-          scrub_wb_due     = int'(cycle) + $urandom_range(2, 40);
+          scrub_wb_due     = int'(cycle) + rng.range(2, 40);
         end
       end else if (rd_abandoned[sc][index]) begin
         drops++;
@@ -1130,9 +1131,9 @@ module tb_epm_tracker;
 
   // ---- Sequence ----
   initial begin
-    int seed;
+    int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    rng = new(seed);
 
     adm_valid     = '0;
     adm_req       = '0;
