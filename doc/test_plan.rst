@@ -10,11 +10,13 @@ Estepona-PMC Test Plan
 ===============
 
 Every cover point below is a ``cover property`` of the testbench. The host
-points sit in ``epm_cover_host``, one instance per host lane of each top, and
-the core points in ``epm_cover_core``, which is bound into ``epm_core``. A
-point counts as hit when any instance of it was hit in any test run. The
-coverage target (``make coverage``) fails while any point of this table is
-not hit.
+points sit in ``epm_cover_host``, one instance per host lane of each top. The
+extent state points sit in ``epm_cover_extent``, which is bound into
+``epm_extent_mgr`` in both tops and in the unit test ``decode_clear_full``,
+and the other core points in ``epm_cover_core``, which is bound into
+``epm_core``. A point counts as hit when any instance of it was hit in any
+test run, unit tests included. The coverage target (``make coverage``) fails
+while any point of this table is not hit.
 
 The host lane points are listed in the following table.
 
@@ -31,8 +33,15 @@ c_sts_malformed           a response returns status MALFORMED
 c_sts_access              a response returns status ACCESS
 c_rsp_poison              a response carries poisoned data
 c_host_reset_inflight     a host reset is asserted with requests of the lane in flight
-c_host_first_access       a request is presented in the first cycle after a host reset
+c_host_first_access       a request is presented in the first cycle after a host reset in
+                          which the port can accept it
 ========================  ================================================================
+
+A port accepts its first message after a reset only once it has advertised a
+credit for the message's host and class, so ``c_host_first_access`` is hit by a
+request in the host cycle that follows the first credit of its host and class
+since the host reset. The direct build ignores the host field, so there the
+class alone selects the credit. ``direct_first_access`` hits it.
 
 The extent points are listed in the following table.
 
@@ -40,7 +49,7 @@ The extent points are listed in the following table.
 Point                     Hit when
 ========================  ================================================================
 c_ext_free                an extent is free
-c_ext_active              an extent is active
+c_ext_active              an extent is active, which needs its whole clear to have finished
 c_ext_draining            an extent drains
 c_ext_clearing            an extent is being cleared
 c_cmd_add                 an add command is issued
@@ -52,6 +61,10 @@ c_res_busy                a command ends with result BUSY
 c_release_inflight        a release waits on requests of the old epoch in flight
 c_reset_extent_update     a core reset is asserted while an extent command runs
 ========================  ================================================================
+
+An extent becomes Active only when its whole clear has finished, which takes
+about 7 ms at full rate and is run by no top-level test, so ``c_ext_active`` is
+hit by the unit test ``decode_clear_full``.
 
 The refresh, data path and hazard points are listed in the following table.
 

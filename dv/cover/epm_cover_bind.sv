@@ -11,7 +11,6 @@ bind epm_core epm_cover_core #(
     .i_cmd            (ext_cmd),
     .i_cmd_status     (ext_status),
     .i_cmd_done       (ext_done),
-    .i_extents        (extents),
     .i_epoch          (epoch),
     .i_epoch_idle     (epoch_idle),
     .i_release_pending(release_pending),

@@ -14,7 +14,6 @@ module epm_cover_core
     input epm_extcmd_t                               i_cmd,
     input epm_extcmd_status_t                        i_cmd_status,
     input logic                                      i_cmd_done,
-    input epm_extent_t        [     EXTENTS-1:0]     i_extents,
     input logic                                      i_epoch,
     input logic               [             1:0]     i_epoch_idle,
     input logic                                      i_release_pending,
@@ -34,23 +33,11 @@ module epm_cover_core
     input logic               [ SUBCHANNELS-1:0][3:0] i_hazard
 );
 
-  // ---- Extent states and command results ----
-  logic [3:0] state_seen;
-  logic       busy_r = 1'b0;
-
-  always_comb begin
-    state_seen = '0;
-    for (int extent = 0; extent < EXTENTS; extent++) begin
-      state_seen[i_extents[extent].state] = 1'b1;
-    end
-  end
+  // ---- Extent commands and results ----
+  logic busy_r = 1'b0;
 
   always_ff @(posedge i_clk) busy_r <= i_rst_n && i_cmd_status.busy;
 
-  c_ext_free : cover property (@(posedge i_clk) i_rst_n && state_seen[EXT_FREE]);
-  c_ext_active : cover property (@(posedge i_clk) i_rst_n && state_seen[EXT_ACTIVE]);
-  c_ext_draining : cover property (@(posedge i_clk) i_rst_n && state_seen[EXT_DRAINING]);
-  c_ext_clearing : cover property (@(posedge i_clk) i_rst_n && state_seen[EXT_CLEARING]);
   c_cmd_add : cover property (@(posedge i_clk) i_cmd_valid && (i_cmd.op == EXTCMD_ADD));
   c_cmd_release : cover property (@(posedge i_clk) i_cmd_valid && (i_cmd.op == EXTCMD_RELEASE));
   c_cmd_reassign :

@@ -71,12 +71,14 @@ module tb_direct;
     assign lane.rst_n             = ctl.host_rst_n[port];
 
     epm_cover_host u_cover (
-        .i_clk      (clk),
-        .i_rst_n    (ctl.host_rst_n[port]),
-        .i_req_valid(req_valid[port]),
-        .i_req_msg  (req_msg[port]),
-        .i_rsp_valid(rsp_valid[port]),
-        .i_rsp_msg  (rsp_msg[port])
+        .i_clk         (clk),
+        .i_rst_n       (ctl.host_rst_n[port]),
+        .i_req_valid   (req_valid[port]),
+        .i_req_msg     (req_msg[port]),
+        .i_credit_valid(req_credit_valid[port]),
+        .i_credit      (req_credit[port]),
+        .i_rsp_valid   (rsp_valid[port]),
+        .i_rsp_msg     (rsp_msg[port])
     );
   end
 

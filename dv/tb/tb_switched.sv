@@ -64,13 +64,17 @@ module tb_switched;
     assign lane_if.port_ready       = port_ready;
     assign lane_if.rst_n            = ctl.host_rst_n[0];
 
-    epm_cover_host u_cover (
-        .i_clk      (host_clk),
-        .i_rst_n    (ctl.host_rst_n[0]),
-        .i_req_valid(req_valid[lane]),
-        .i_req_msg  (req_msg[lane]),
-        .i_rsp_valid(rsp_valid[lane]),
-        .i_rsp_msg  (rsp_msg[lane])
+    epm_cover_host #(
+        .SWITCHED(1'b1)
+    ) u_cover (
+        .i_clk         (host_clk),
+        .i_rst_n       (ctl.host_rst_n[0]),
+        .i_req_valid   (req_valid[lane]),
+        .i_req_msg     (req_msg[lane]),
+        .i_credit_valid(req_credit_valid[lane]),
+        .i_credit      (req_credit[lane]),
+        .i_rsp_valid   (rsp_valid[lane]),
+        .i_rsp_msg     (rsp_msg[lane])
     );
   end
 

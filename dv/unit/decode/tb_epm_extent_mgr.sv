@@ -919,6 +919,8 @@ module tb_epm_extent_mgr
            "full-rate clear took %0d cycles, more than one zero write a cycle allows", clear_cycles
            ));
     if (measure_only) begin
+      // One more edge, so that the extent cover point samples the Active state
+      step();
       if (errors != 0) $fatal(1, "%0d errors", errors);
       $display("TEST PASSED");
       $finish;

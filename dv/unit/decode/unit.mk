@@ -20,8 +20,10 @@ decode_extent_TOP   := tb_epm_extent_mgr
 decode_extent_SRCS  := $(DECODE_EXTENT_SRCS)
 decode_extent_FLAGS := -GCLEAR_REGIONS=6
 
-# One full-size clear at full rate, timed
+# One full-size clear at full rate, timed. It is the only run in which an
+# extent finishes its whole clear, so it carries the extent cover points.
 UNIT_TESTS += decode_clear_full
 decode_clear_full_TOP  := tb_epm_extent_mgr
-decode_clear_full_SRCS := $(DECODE_EXTENT_SRCS)
+decode_clear_full_SRCS := $(DECODE_EXTENT_SRCS) dv/cover/epm_cover_extent.sv \
+                          dv/cover/epm_cover_extent_bind.sv
 decode_clear_full_ARGS := +measure
