@@ -26,8 +26,10 @@ COVERAGE   ?= 1
 # of their time optimizing them.
 VFLAGS     := --binary --timing --assert -Wall --x-initial unique -j $(JOBS) \
               -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -Idv/tb rtl/lint/waivers.vlt
+VLT_FILES  := rtl/lint/waivers.vlt
 ifeq ($(COVERAGE),1)
-VFLAGS     += --coverage-line --coverage-user
+VLT_FILES  += dv/coverage/tb_coverage.vlt
+VFLAGS     += --coverage-line --coverage-user dv/coverage/tb_coverage.vlt
 endif
 BUILDS     := direct switched
 direct_TOP   := epm_direct_top
@@ -104,8 +106,13 @@ define build_recipe
 	  { echo "build: $(notdir $(1)) failed, see $(1).build.log"; rm -f $(2); }
 endef
 
+# The Verilator runtime is the same in every build. The model build compiles
+# it first and the unit builds wait for it, so that they take it from the
+# object cache instead of compiling it each.
+RUNTIME_FIRST ?= $(if $(OBJCACHE),$(BUILD)/top/model/V$(model_TB))
+
 define unit_build_rule
-$(call unit_bin,$(1)): $$($(1)_SRCS) rtl/lint/waivers.vlt
+$(call unit_bin,$(1)): $$($(1)_SRCS) $(VLT_FILES) | $$(RUNTIME_FIRST)
 	$(call build_recipe,$(BUILD)/unit/$(1),$(call unit_bin,$(1)),$$($(1)_FLAGS),$$($(1)_TOP),$$($(1)_SRCS))
 endef
 $(foreach b,$(UNIT_BUILDS),$(eval $(call unit_build_rule,$(b))))
@@ -113,7 +120,7 @@ $(foreach b,$(UNIT_BUILDS),$(eval $(call unit_build_rule,$(b))))
 # Top-level builds run one at a time, each on every job, to bound memory
 TOP_BEFORE :=
 define build_rule
-$(BUILD)/top/$(1)/V$$($(1)_TB): $$($(1)_SRCS) rtl/lint/waivers.vlt | $(TOP_BEFORE)
+$(BUILD)/top/$(1)/V$$($(1)_TB): $$($(1)_SRCS) $(VLT_FILES) | $(TOP_BEFORE)
 	@echo "build: $(1)"
 	$(call build_recipe,$(BUILD)/top/$(1),$(BUILD)/top/$(1)/V$($(1)_TB),$$($(1)_FLAGS),$$($(1)_TB),$$($(1)_SRCS))
 TOP_BEFORE := $(BUILD)/top/$(1)/V$($(1)_TB)

@@ -90,7 +90,7 @@ def test_flags():
 
 def run_test(tree, build, test, flags):
     """Builds and runs one test in a tree, returns its result line."""
-    subprocess.run(["make", "--no-print-directory", "JOBS=1", f"BUILD={build}",
+    subprocess.run(["make", "--no-print-directory", "JOBS=1", f"BUILD={build}", "RUNTIME_FIRST=",
                     f"{test}_FLAGS={flags.get(test, '')} --output-groups 0",
                     f"{build}/results/{test}.result"],
                    cwd=tree, env=build_env(), stdout=subprocess.DEVNULL,
