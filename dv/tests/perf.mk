@@ -14,13 +14,13 @@ switched_latency_ARGS  := +test=latency +verilator+seed+7708 $(TOP_RUN)
 # ---- Bandwidth ----
 TOP_TESTS += direct_bandwidth
 direct_bandwidth_BUILD := direct
-direct_bandwidth_ARGS  := +test=bandwidth +bw_window=6000 +verilator+seed+8808 $(TOP_RUN)
+direct_bandwidth_ARGS  := +test=bandwidth +bw_window=24000 +verilator+seed+8808 $(TOP_RUN)
 # Known failure: reads reach 77.7% of peak, under the specification's 80%
 direct_bandwidth_XFAIL := 1
 
 TOP_TESTS += direct_bandwidth_mixed
 direct_bandwidth_mixed_BUILD := direct
-direct_bandwidth_mixed_ARGS  := +test=bandwidth_mixed +bw_window=6000 +verilator+seed+8809 $(TOP_RUN)
+direct_bandwidth_mixed_ARGS  := +test=bandwidth_mixed +bw_window=24000 +verilator+seed+8809 $(TOP_RUN)
 
 # ---- Latency class under load ----
 TOP_TESTS += direct_lat_load_same_bank
