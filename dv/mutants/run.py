@@ -22,7 +22,8 @@ Every test first runs once on the unmutated tree, unless make test has just run
 it, and its mutants run only if it passes there. Mutant builds keep every C++
 file that Verilator writes as a compile unit of its own and go through ccache
 where it is installed, so that a mutant compiles only the few files its line
-changes. A row listed in equivalent.tsv is proved instead of run: its module is
+changes. One mutant of each test runs before the others of that test, so that
+they find its objects in the cache. A row listed in equivalent.tsv is proved instead of run: its module is
 elaborated from both trees, and the mutant is equivalent if the two netlists
 are the same or Yosys proves them equivalent.
 """
@@ -245,9 +246,22 @@ def main():
     flags = test_flags()
     unmutated = Unmutated({row[7] for row in rows}, flags)
     first = sorted({row[7] for row in rows if row[0] not in modules})
+    # One mutant of each test builds first, with an empty object cache. The
+    # other mutants of the test then compile only the files their line
+    # changes, instead of several of them compiling everything at once.
+    leaders = {}
+    for index, row in enumerate(rows):
+        if row[0] not in modules:
+            leaders.setdefault(row[7], index)
+    waves = [sorted(leaders.values()),
+             [index for index in range(len(rows)) if index not in leaders.values()]]
+    outcomes = [None] * len(rows)
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         list(pool.map(unmutated.result, first))
-        outcomes = list(pool.map(lambda row: run(row, modules, flags, unmutated), rows))
+        for wave in waves:
+            for index, outcome in zip(wave, pool.map(
+                    lambda index: run(rows[index], modules, flags, unmutated), wave)):
+                outcomes[index] = outcome
     for test, result in sorted(unmutated.results.items()):
         print(f"unmutated\t{test}\t{result}")
     bad = 0
