@@ -127,6 +127,7 @@ package epm_tests_perf_pkg;
     int          noise[LANES_MAX][$];
     int          first[MAX_HOSTS];
     int          count[MAX_HOSTS];
+    int          subchannel[MAX_HOSTS];
     int          read_percent;
     bit          noise_on;
 
@@ -150,8 +151,9 @@ package epm_tests_perf_pkg;
       lat_on        = 1'b0;
       lat_next      = 0.0;
       foreach (first[host]) begin
-        first[host] = 0;
-        count[host] = 1;
+        first[host]      = 0;
+        count[host]      = 1;
+        subchannel[host] = -1;
       end
     endfunction
 
@@ -160,13 +162,21 @@ package epm_tests_perf_pkg;
       this.count[host] = count;
     endfunction
 
+    // A host given a subchannel reads and writes lines of that subchannel only
+    function void set_subchannel(input int host, input int sc);
+      subchannel[host] = sc;
+    endfunction
+
     function void add_noise(input int host, input int lane, input int weight = 1);
       repeat (weight) noise[lane].push_back(host);
     endfunction
 
+    // Bits 3:2 of the line in its region select the subchannel
     function epm_haddr_t line_of(input int host);
-      return haddr_make(UNIT_OWN, first[host] + random.range(0, count[host] - 1),
-                        random.range(0, 1023));
+      int line;
+      line = random.range(0, 1023);
+      if (subchannel[host] >= 0) line = (line & ~12) | (subchannel[host] << 2);
+      return haddr_make(UNIT_OWN, first[host] + random.range(0, count[host] - 1), line);
     endfunction
 
     virtual function epm_host_req next(input int lane, input realtime now);
@@ -249,8 +259,10 @@ package epm_tests_perf_pkg;
     endfunction
 
     // Every host that owns memory sends back to back into regions it has
-    // cleared first
-    task saturate(input int span, input int read_percent, input int clear_rate);
+    // cleared first. With one_subchannel each of them keeps to a subchannel
+    // of its own.
+    task saturate(input int span, input int read_percent, input int clear_rate,
+                  input bit one_subchannel = 1'b0);
       foreach (env.mem_hosts[index]) clear_regions(mem(index), first_region(index, span), span);
       env.wait_quiet(400000);
       program_clear_rate(clear_rate);
@@ -259,6 +271,9 @@ package epm_tests_perf_pkg;
         sources[env.agent_of(mem(index)).port].add_noise(mem(index), env.lane_of(mem(index)));
         sources[env.agent_of(mem(index)).port].set_regions(mem(index), first_region(index, span),
                                                            span);
+        if (one_subchannel) begin
+          sources[env.agent_of(mem(index)).port].set_subchannel(mem(index), index % SUBCHANNELS);
+        end
       end
       for (int port = 0; port < env.ports; port++) sources[port].read_percent = read_percent;
       noise_on(1'b1);
@@ -719,7 +734,11 @@ package epm_tests_perf_pkg;
         idle_clear(window);
         return;
       end
-      saturate(4, 100, rate);
+      // Each host reads one subchannel of its own. Reads that spread over
+      // every subchannel let one subchannel run dry for a moment whenever a
+      // host's queue head waits on another one, and the idle-capacity rule
+      // then rightly admits a zero write there.
+      saturate(4, 100, rate, 1'b1);
       env.wait_cycles(3000);
 
       reads_before = env.sb.reads_checked;

@@ -57,8 +57,6 @@ direct_clear_idle_XFAIL := 1
 TOP_TESTS += direct_clear_starved
 direct_clear_starved_BUILD := direct
 direct_clear_starved_ARGS  := +test=clear_rate +clear_rate=0 +clear_window=4096 +verilator+seed+5301 $(TOP_RUN)
-# Known failure: one zero write reached the PHY in the 4,096-cycle window with MIN_RATE 0, since the scheduler holds writes around latency-class reads; not analysed
-direct_clear_starved_XFAIL := 1
 
 TOP_TESTS += direct_clear_rate
 direct_clear_rate_BUILD := direct
