@@ -15,7 +15,7 @@ switched_latency_ARGS  := +test=latency +verilator+seed+7708 $(TOP_RUN)
 TOP_TESTS += direct_bandwidth
 direct_bandwidth_BUILD := direct
 direct_bandwidth_ARGS  := +test=bandwidth +bw_window=24000 +verilator+seed+8808 $(TOP_RUN)
-# Known failure: reads reach 76.9% of peak over 24,000 cycles, under the specification's 80%
+# Known failure: reads reach 75.9% of peak over 24,000 cycles, under the specification's 80%
 direct_bandwidth_XFAIL := 1
 
 TOP_TESTS += direct_bandwidth_mixed
