@@ -72,6 +72,14 @@ export ADDER_MAP_FILE    :=
 ABC_AREA_UNITS    := extent_mgr tracker host_port
 export ABC_AREA    = $(if $(filter $(EPM_UNIT),$(ABC_AREA_UNITS)),1,0)
 
+# These designs are synthesized hierarchically, so ABC maps every large
+# module alone. As one flat module of 128,000 gates the extent manager did not
+# finish ABC's area script within 40 minutes, while its clear engine alone
+# (72,000 gates) finished in five. The switched host port also ran past 40
+# minutes flat.
+HIER_DESIGNS              := direct/extent_mgr direct/tracker switched/tracker switched/host_port
+export SYNTH_HIERARCHICAL  = $(if $(filter $(EPM_BUILD)/$(EPM_UNIT),$(HIER_DESIGNS)),1,0)
+
 # The host-port clock-crossing FIFOs keep eight messages of up to 569 bits in
 # flops, because the reading side takes data straight from flops written in
 # the other clock domain. The flow counts them as memories, so its limit is

@@ -77,11 +77,16 @@ proc ps {value} {
 }
 
 # ---- Cell counts ----
-set cells [get_cells *]
+# A hierarchical netlist also lists its module instances, which are skipped
+set cells {}
 set macros 0
 set flops 0
 set area 0.0
-foreach cell $cells {
+foreach cell [get_cells -hierarchical *] {
+  if {[get_property $cell is_hierarchical]} {
+    continue
+  }
+  lappend cells $cell
   set lib_cell [get_lib_cells -of_objects $cell]
   set ref [get_property $lib_cell name]
   set area [expr {$area + [get_property $lib_cell area]}]
