@@ -92,6 +92,7 @@ module epm_host_rsp_buf
   logic [LANES-1:0][    HOST_W-1:0] line_host;
   logic [LANES-1:0][LANE_IDX_W-1:0] target;
   logic [LANES-1:0]                 line_drop;
+  logic [LANES-1:0]                 accept;
   logic [LANES-1:0]                 write;
   logic [LANES-1:0][    SLOT_W-1:0] write_slot;
 
@@ -113,7 +114,8 @@ module epm_host_rsp_buf
 
     assign o_bypass[l] = i_line_valid[l] && o_line_ready[l] && i_bypass_open[l] && !line_drop[l] &&
         i_credit_ok[l][line_host[l]];
-    assign write[l] = i_line_valid[l] && o_line_ready[l] && !o_bypass[l];
+    assign accept[l] = i_line_valid[l] && o_line_ready[l];
+    assign write[l] = accept[l] && !o_bypass[l];
   end
 
   // ---- Slot updates ----
@@ -146,9 +148,10 @@ module epm_host_rsp_buf
     end
   end
 
+  // Slot fields are written on every accepted line, as the bank RAM is
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < LANES; l++) begin
-      if (write[l]) begin
+      if (accept[l]) begin
         lane_r[write_slot[l]]   <= LANE_IDX_W'(l);
         host_r[write_slot[l]]   <= line_host[l];
         tag_r[write_slot[l]]    <= i_line[l].tag;
@@ -238,6 +241,9 @@ module epm_host_rsp_buf
   end
 
   // ---- Bank RAMs ----
+  // Every accepted line is written at the free slot of its bank, bypassed or
+  // not, so the tag lookup behind the bypass stays off the RAM inputs. A
+  // bypassed line leaves its slot free.
   for (genvar b = 0; b < LANES; b++) begin : g_bank
     logic                        wr_en;
     logic      [BANK_SLOT_W-1:0] wr_addr;
@@ -247,14 +253,13 @@ module epm_host_rsp_buf
 
     always_comb begin
       wr_en   = 1'b0;
-      wr_addr = '0;
+      wr_addr = free_index[b];
       wr_data = i_line[0].data;
       rd_en   = 1'b0;
       rd_addr = '0;
       for (int l = 0; l < LANES; l++) begin
-        if (write[l] && (target[l] == LANE_IDX_W'(b))) begin
+        if (accept[l] && (target[l] == LANE_IDX_W'(b))) begin
           wr_en   = 1'b1;
-          wr_addr = write_slot[l][BANK_SLOT_W-1:0];
           wr_data = i_line[l].data;
         end
         if (o_read_grant[l] && i_read_ram[l] && (read_bank[l] == LANE_IDX_W'(b))) begin
@@ -293,7 +298,7 @@ module epm_host_rsp_buf
     else $error("epm_host_rsp_buf: read of a slot that is free or not yet taken");
 
     a_write_free :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) write[l] |-> free_r[write_slot[l]])
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) accept[l] |-> free_r[write_slot[l]])
     else $error("epm_host_rsp_buf: line written into an allocated slot");
 
     a_no_line_in_flush :
