@@ -154,6 +154,17 @@ module epm_clear_engine
   logic                                pend_wait;
   logic                                done_busy;
 
+  // ---- Map reads ----
+  // Every slot reads its own map before the slot is chosen, so no read
+  // indexes all four maps at once.
+  logic              [CLEAR_SLOTS-1:0] pend_bit;
+  logic              [CLEAR_SLOTS-1:0] walk_bit;
+
+  for (genvar slot = 0; slot < CLEAR_SLOTS; slot++) begin : g_map_read
+    assign pend_bit[slot] = map_r[slot][current.region];
+    assign walk_bit[slot] = map_r[slot][next_region_r[slot][REGION_W-1:0]];
+  end
+
   for (genvar slot = 0; slot < CLEAR_SLOTS; slot++) begin : g_pend_match
     assign pend_match[slot] = slot_active[slot] && (slot_extent_r[slot] == current.extent);
   end
@@ -167,14 +178,24 @@ module epm_clear_engine
       .o_valid(pend_in_slot)
   );
 
-  assign pend_cleared = map_r[pend_slot][current.region];
+  // Active slots clear distinct extents, so at most one slot matches and each
+  // test is an OR over the slots rather than a read through pend_slot.
+  logic [CLEAR_SLOTS-1:0] slot_walked;
+  logic [CLEAR_SLOTS-1:0] slot_recent;
+
+  for (genvar slot = 0; slot < CLEAR_SLOTS; slot++) begin : g_pend_tests
+    assign slot_walked[slot] = ({1'b0, current.region} < next_region_r[slot]);
+    assign slot_recent[slot] = recent_valid_r[slot] && (recent_region_r[slot] == current.region);
+  end
+
+  assign pend_cleared = |(pend_match & pend_bit);
   assign pend_outside = ({1'b0, current.region} >= WALK_END);
-  assign pend_walked = ({1'b0, current.region} < next_region_r[pend_slot]);
-  assign pend_in_background = background_r.busy && (background_r.slot == pend_slot) &&
+  assign pend_walked = |(pend_match & slot_walked);
+  assign pend_in_background = background_r.busy && pend_match[background_r.slot] &&
       (background_r.region == current.region);
-  assign pend_in_demanded   = demanded_r.busy && (demanded_r.slot == pend_slot) &&
+  assign pend_in_demanded   = demanded_r.busy && pend_match[demanded_r.slot] &&
       (demanded_r.region == current.region);
-  assign pend_recent = recent_valid_r[pend_slot] && (recent_region_r[pend_slot] == current.region);
+  assign pend_recent = |(pend_match & slot_recent);
   assign pend_reply = !pend_in_slot || pend_cleared || pend_outside;
 
   assign reply_go = current.valid && pend_reply;
@@ -242,7 +263,7 @@ module epm_clear_engine
   assign walk_keep = walk_eligible[background_r.slot];
   assign walk_slot = walk_keep ? background_r.slot : first_slot;
   assign walk_region = next_region_r[walk_slot][REGION_W-1:0];
-  assign walk_skip   = map_r[walk_slot][walk_region] ||
+  assign walk_skip   = walk_bit[walk_slot] ||
       (recent_valid_r[walk_slot] && (recent_region_r[walk_slot] == walk_region)) ||
       (demanded_r.busy && (demanded_r.slot == walk_slot) && (demanded_r.region == walk_region));
   assign walk_step = (!background_r.busy || walk_ending) && walk_valid && !demanded_start;
@@ -514,6 +535,10 @@ module epm_clear_engine
     background_r.busy && demanded_r.busy |->
       (background_r.slot != demanded_r.slot) || (background_r.region != demanded_r.region))
   else $error("epm_clear_engine: demand and background walk one region");
+
+  a_pend_one_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pend_match))
+  else $error("epm_clear_engine: demand matches two slots");
 
   a_walk_region_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

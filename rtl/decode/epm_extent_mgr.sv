@@ -299,26 +299,34 @@ module epm_extent_mgr
   end
 
   // ---- Extent table ----
-  always_comb begin
-    extent_nxt = extent_r;
-    if (finish_valid) begin
-      extent_nxt[finish_extent].state = EXT_ACTIVE;
-      extent_nxt[finish_extent].dirty = 1'b0;
-    end
-    if (cmd_write) begin
-      extent_nxt[cmd_r.extent] = cmd_entry;
-    end
-  end
+  // Each entry compares the two write indices itself. A write through a
+  // variable index of the packed table maps to a shifter over all 3,584 bits.
+  for (genvar extent = 0; extent < EXTENTS; extent++) begin : g_extent
+    logic finish_hit;
+    logic cmd_hit;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int extent = 0; extent < EXTENTS; extent++) begin
+    assign finish_hit = finish_valid && (finish_extent == epm_extent_id_t'(extent));
+    assign cmd_hit    = cmd_write && (cmd_r.extent == epm_extent_id_t'(extent));
+
+    always_comb begin
+      extent_nxt[extent] = extent_r[extent];
+      if (finish_hit) begin
+        extent_nxt[extent].state = EXT_ACTIVE;
+        extent_nxt[extent].dirty = 1'b0;
+      end
+      if (cmd_hit) begin
+        extent_nxt[extent] = cmd_entry;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
         extent_r[extent].state <= EXT_FREE;
         extent_r[extent].owner <= '0;
         extent_r[extent].dirty <= 1'b1;
+      end else begin
+        extent_r[extent] <= extent_nxt[extent];
       end
-    end else begin
-      extent_r <= extent_nxt;
     end
   end
 
