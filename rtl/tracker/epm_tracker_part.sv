@@ -238,6 +238,7 @@ module epm_tracker_part
   logic [ENTRIES-1:0] write_waits_nxt;
   logic [ENTRIES-1:0] write_war_nxt[ENTRIES];
   logic [PIN_W-1:0] write_pins_nxt[ENTRIES];
+  logic [ENTRIES-1:0] freed_early;
   logic [ENTRIES-1:0] write_freed;
   logic [ENTRIES-1:0] pin;
 
@@ -251,8 +252,11 @@ module epm_tracker_part
       write_war_nxt[i] = write_war_r[i] & ~read_issue & ~line_free;
       write_waits_nxt[i] = write_waits_r[i] && !write_issue[write_waits_for_r[i]];
 
-      // A freed write has sent its data and no forward copy still reads it
-      write_freed[i] = write_valid_r[i] && write_done_nxt[i] && (write_pins_nxt[i] == '0);
+      // A freed write has sent its data and no forward copy still reads it.
+      // A write pinned in this cycle keeps at least one pin.
+      freed_early[i] = write_valid_r[i] && write_done_nxt[i] &&
+          ((write_pins_r[i] - PIN_W'(fwd_done[i])) == '0);
+      write_freed[i] = freed_early[i] && !pin[i];
       write_valid_nxt[i] = (write_valid_r[i] && !write_freed[i]) || write_alloc[i];
 
       if (write_alloc[i]) begin
@@ -313,18 +317,27 @@ module epm_tracker_part
   end
 
   // ---- Free counts ----
+  // The sums are formed from early signals, and the admission decision, which
+  // arrives late through the stage-B checks, only selects the decremented one.
+  // A write is never admitted in the cycle that pins one, and pin is one-hot,
+  // so at most one is taken from the write sum.
   logic [ENTRY_W:0] free_read_r;
   logic [ENTRY_W:0] free_write_r;
+  logic [ENTRY_W:0] read_sum;
+  logic [ENTRY_W:0] write_sum;
+  logic             write_take;
+
+  assign read_sum   = free_read_r + (ENTRY_W + 1)'(i_line_free);
+  assign write_sum  = free_write_r + (ENTRY_W + 1)'($countones(freed_early));
+  assign write_take = admit_write || ((freed_early & pin) != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       free_read_r  <= (ENTRY_W + 1)'(ENTRIES);
       free_write_r <= (ENTRY_W + 1)'(ENTRIES);
     end else begin
-      free_read_r <= free_read_r - (ENTRY_W + 1)'(admit_read) + (ENTRY_W + 1)'(i_line_free);
-      free_write_r <= free_write_r - (ENTRY_W + 1)'(admit_write) + (ENTRY_W + 1)'($countones(
-          write_freed
-      ));
+      free_read_r  <= admit_read ? (read_sum - 1'b1) : read_sum;
+      free_write_r <= write_take ? (write_sum - 1'b1) : write_sum;
     end
   end
 
@@ -380,6 +393,12 @@ module epm_tracker_part
   a_one_tail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_adm_valid |-> $onehot0(tail))
   else $error("epm_tracker_part: more than one tail write for a line");
+
+  a_pin_one_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      pin
+  ) && !(admit_write && (pin != '0)))
+  else $error("epm_tracker_part: more than one write pinned in a cycle");
 
   a_read_issue_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
