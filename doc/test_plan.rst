@@ -49,7 +49,7 @@ The extent points are listed in the following table.
 Point                     Hit when
 ========================  ================================================================
 c_ext_free                an extent is free
-c_ext_active              an extent is active, which needs its whole clear to have finished
+c_ext_active              an extent is active
 c_ext_draining            an extent drains
 c_ext_clearing            an extent is being cleared
 c_cmd_add                 an add command is issued
@@ -62,9 +62,10 @@ c_release_inflight        a release waits on requests of the old epoch in flight
 c_reset_extent_update     a core reset is asserted while an extent command runs
 ========================  ================================================================
 
-An extent becomes Active only when its whole clear has finished, which takes
-about 7 ms at full rate and is run by no top-level test, so ``c_ext_active`` is
-hit by the unit test ``decode_clear_full``.
+A core reset leaves every extent dirty, so an Add makes it Clearing, and it
+becomes Active only when its whole clear has finished. That takes about 7 ms at
+full rate and is run by no top-level test, so ``c_ext_active`` is hit by the unit
+test ``decode_clear_full``.
 
 The refresh, data path and hazard points are listed in the following table.
 
