@@ -66,7 +66,8 @@ module epm_qos_hold
   end
 
   // ---- Demand pick ----
-  // One demand at a time, round robin over the parks still waiting
+  // One demand at a time, round robin over the parks still waiting. A stale
+  // park is released in the next cycle, so it raises no demand.
   logic [ QUEUES-1:0] waiting;
   logic [ QUEUES-1:0] unused_pick;
   logic [QUEUE_W-1:0] pick_index;
@@ -75,7 +76,7 @@ module epm_qos_hold
   logic [ SLOT_W-1:0] pick_slot;
   logic               capture;
 
-  assign waiting = park_valid_r & ~park_ready_r & park_in_slot;
+  assign waiting = park_valid_r & ~park_ready_r & park_in_slot & ~park_stale;
 
   epm_rr_arb #(
       .N(QUEUES)
