@@ -35,10 +35,10 @@ prefix. A finding whose coverage is incomplete says so.
    DR-05  An urgent refresh loses to latency reads     Protocol    Urgent one credit before the limit, blocks   ``sched`` (refresh deadlines checked by
           without bound                                            every ACT to its banks, never cancelled      the DDR5 model with latency reads),
                                                                                                                 ``direct_corner_refresh_lat_wait``
-   DR-06  A write below the low watermark waits        Hang        Write age cap, and writes drain while a      ``sched`` (forced drain and age cap).
-          forever under read load                                  release is pending                           ``direct_corner_sched_age`` and
-                                                                                                                ``direct_corner_sched_drain`` are listed
-                                                                                                                known failures
+   DR-06  A write below the low watermark waits        Hang        Write age cap, and writes drain while a      ``sched`` (forced drain and age cap),
+          forever under read load                                  release is pending                           ``direct_corner_sched_age`` (a lone
+                                                                                                                write within its age bound),
+                                                                                                                ``direct_corner_sched_drain``
    DR-07  In the switched build one host stalls or     Isolation   Request credits per host and class,          ``host_port_switched``, ``qos_switched``
           starves all 16                                           response credits per host
    DR-08  Forced all-bank refresh behind tRAS and tWR  Target      The same-bank window follows the current     ``sched`` (same-bank mode with the
