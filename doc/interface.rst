@@ -838,6 +838,13 @@ cycle. A message sent in the first host cycle after the host receives its first
 credit is accepted. An APB access in the first core cycle after the core reset ends
 is served normally.
 
+When a core reset and the host-side reset of a port overlap, in either order, the
+port takes the effect of both. Its ``o_port_ready`` stays low until both resets
+have ended and the flush has completed on both sides, no request of the port in
+flight when either reset began gets a response, and the block is left as after a
+core reset alone. A message sent while either domain of its port is in reset is
+dropped without a response and changes no tag state.
+
 11 Measured Targets
 ===================
 
