@@ -385,8 +385,9 @@ zero.
                ``SYNDROME`` of the lowest faulty beat, ``ENTRY`` (the tracker
                entry of the read within its subchannel, 0 to 31)
    Access      ``HOST``, and the host line address in ``FIRST_HA_LO`` and
-               ``FIRST_HA_HI`` for an error found at decode. For one found at
-               admission the address reads zero and the DRAM fields hold the line.
+               ``FIRST_HA_HI``. For an error found at admission the ``SC``,
+               ``RANK``, ``BG``, ``BANK``, ``ROW`` and ``COL`` fields also hold
+               the line.
    ==========  ================================================================
 
 When a host read and a scrub read of one line both make a detection, both are
