@@ -199,11 +199,16 @@ module epm_tracker_part_props
   p_write_entry_free :
   assert property (@(posedge i_clk) !i_rst_n || !admit_write || !i_write_valid[i_write_index]);
 
+  // The counts already leave out the request waiting for its allocation
   p_free_read_count :
-  assert property (@(posedge i_clk) !i_rst_n || (int'(i_free_read) == $countones(~i_read_valid)));
+  assert property (@(posedge i_clk) !i_rst_n || (int'(i_free_read) == $countones(
+      ~i_read_valid
+  ) - int'(admit_read)));
 
   p_free_write_count :
-  assert property (@(posedge i_clk) !i_rst_n || (int'(i_free_write) == $countones(~i_write_valid)));
+  assert property (@(posedge i_clk) !i_rst_n || (int'(i_free_write) == $countones(
+      ~i_write_valid
+  ) - int'(admit_write)));
 
   // A read entry stays live until its line is freed, and the line goes out
   // with the lane, host and tag of the read that took the entry

@@ -9,6 +9,7 @@ module fv_epm_tracker_part
 ) (
     input logic           clk,
     input logic           rst_n,
+    input logic           adm_grant,
     input logic           adm_valid,
     input logic           adm_write,
     input epm_source_e    adm_source,
@@ -37,7 +38,7 @@ module fv_epm_tracker_part
   logic                           line_entry_valid;
   logic                           line_scrub;
   logic                           line_old;
-  epm_lane_t                      line_lane;
+  logic             [ NLANES-1:0] line_route;
   epm_host_t                      line_host;
   epm_tag_t                       line_tag;
   epm_class_e                     line_cls;
@@ -57,6 +58,7 @@ module fv_epm_tracker_part
   ) u_dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
+      .i_adm_grant       (adm_grant),
       .i_adm_valid       (adm_valid),
       .i_adm_write       (adm_write),
       .i_adm_source      (adm_source),
@@ -83,7 +85,7 @@ module fv_epm_tracker_part
       .o_line_entry_valid(line_entry_valid),
       .o_line_scrub      (line_scrub),
       .o_line_old        (line_old),
-      .o_line_lane       (line_lane),
+      .o_line_route      (line_route),
       .o_line_host       (line_host),
       .o_line_tag        (line_tag),
       .o_line_cls        (line_cls),
@@ -101,7 +103,10 @@ module fv_epm_tracker_part
   assume property (@(posedge clk) started_r || !rst_n);
 
   // ---- Admission ----
-  // Stage A admits only against the free counts of the partition
+  // Stage A admits only against the free counts of the partition, and stage B
+  // accepts only what stage A granted
+  m_valid_granted :
+  assume property (@(posedge clk) !adm_valid || adm_grant);
   m_read_room :
   assume property (@(posedge clk) !adm_valid || adm_write || (free_read != '0));
   m_write_room :

@@ -153,6 +153,7 @@ module epm_tracker
   end
 
   // ---- Partitions ----
+  logic           [SUBCHANNELS-1:0]             part_grant;
   logic           [SUBCHANNELS-1:0]             part_valid;
   epm_dec_req_t   [SUBCHANNELS-1:0]             part_req;
   epm_line_t      [SUBCHANNELS-1:0]             part_data;
@@ -161,7 +162,7 @@ module epm_tracker
   logic           [SUBCHANNELS-1:0]             line_entry_valid;
   logic           [SUBCHANNELS-1:0]             line_scrub;
   logic           [SUBCHANNELS-1:0]             line_old;
-  epm_lane_t      [SUBCHANNELS-1:0]             line_lane;
+  logic           [SUBCHANNELS-1:0][NLANES-1:0] line_route;
   epm_host_t      [SUBCHANNELS-1:0]             line_host;
   epm_tag_t       [SUBCHANNELS-1:0]             line_tag;
   epm_class_e     [SUBCHANNELS-1:0]             line_cls;
@@ -174,6 +175,7 @@ module epm_tracker
 
     // The two grants never share a subchannel
     assign second = i_adm_valid[1] && (int'(i_adm_req[1].sc) == sc);
+    assign part_grant[sc] = second || (i_adm_valid[0] && (int'(i_adm_req[0].sc) == sc));
     assign part_valid[sc] = second ? accept[1] :
         (i_adm_valid[0] && (int'(i_adm_req[0].sc) == sc) && accept[0]);
     assign part_req[sc] = second ? i_adm_req[1] : i_adm_req[0];
@@ -186,6 +188,7 @@ module epm_tracker
     ) u_part (
         .i_clk             (i_clk),
         .i_rst_n           (i_rst_n),
+        .i_adm_grant       (part_grant[sc]),
         .i_adm_valid       (part_valid[sc]),
         .i_adm_write       (part_req[sc].is_write),
         .i_adm_source      (part_req[sc].source),
@@ -212,7 +215,7 @@ module epm_tracker
         .o_line_entry_valid(line_entry_valid[sc]),
         .o_line_scrub      (line_scrub[sc]),
         .o_line_old        (line_old[sc]),
-        .o_line_lane       (line_lane[sc]),
+        .o_line_route      (line_route[sc]),
         .o_line_host       (line_host[sc]),
         .o_line_tag        (line_tag[sc]),
         .o_line_cls        (line_cls[sc]),
@@ -281,7 +284,6 @@ module epm_tracker
   // lines and lines of an old lane generation are consumed at once.
   logic [SUBCHANNELS-1:0]                  to_scrub;
   logic [SUBCHANNELS-1:0]                  to_drop;
-  logic [SUBCHANNELS-1:0]                  to_lane;
   logic [     NLANES-1:0][SUBCHANNELS-1:0] lane_request;
   logic [     NLANES-1:0][SUBCHANNELS-1:0] lane_grant;
   logic [     NLANES-1:0]                  lane_valid;
@@ -290,14 +292,13 @@ module epm_tracker
   for (genvar sc = 0; sc < SUBCHANNELS; sc++) begin : g_route
     assign to_scrub[sc] = i_dp_line_valid[sc] && line_scrub[sc];
     assign to_drop[sc]  = i_dp_line_valid[sc] && !line_scrub[sc] && line_old[sc];
-    assign to_lane[sc]  = i_dp_line_valid[sc] && !line_scrub[sc] && !line_old[sc];
   end
 
   for (genvar lane = 0; lane < NLANES; lane++) begin : g_lane
     logic [SC_W-1:0] grant_index;
 
     for (genvar sc = 0; sc < SUBCHANNELS; sc++) begin : g_request
-      assign lane_request[lane][sc] = to_lane[sc] && (int'(line_lane[sc]) == lane);
+      assign lane_request[lane][sc] = i_dp_line_valid[sc] && line_route[sc][lane];
     end
 
     epm_rr_arb #(

@@ -10,7 +10,8 @@ module epm_tracker_part
     input logic i_clk,
     input logic i_rst_n,
 
-    // Admission stage B, already rechecked
+    // Admission stage B, granted and after the recheck
+    input logic                        i_adm_grant,
     input logic                        i_adm_valid,
     input logic                        i_adm_write,
     input epm_source_e                 i_adm_source,
@@ -40,16 +41,16 @@ module epm_tracker_part
     input  epm_slot_evt_t i_wr_data_done,
 
     // Read entry of the line now offered by the data path
-    input  epm_entry_t     i_line_index,
-    input  logic           i_line_free,
-    output logic           o_line_entry_valid,
-    output logic           o_line_scrub,
-    output logic           o_line_old,
-    output epm_lane_t      o_line_lane,
-    output epm_host_t      o_line_host,
-    output epm_tag_t       o_line_tag,
-    output epm_class_e     o_line_cls,
-    output epm_dram_addr_t o_line_dram,
+    input  epm_entry_t                  i_line_index,
+    input  logic                        i_line_free,
+    output logic                        o_line_entry_valid,
+    output logic                        o_line_scrub,
+    output logic                        o_line_old,
+    output logic           [NLANES-1:0] o_line_route,
+    output epm_host_t                   o_line_host,
+    output epm_tag_t                    o_line_tag,
+    output epm_class_e                  o_line_cls,
+    output epm_dram_addr_t              o_line_dram,
 
     // Drain and port status
     output logic [       1:0] o_epoch_live,
@@ -105,13 +106,86 @@ module epm_tracker_part
     assign data_done[i]   = i_wr_data_done.valid && (int'(i_wr_data_done.index) == i);
   end
 
-  // ---- Free entries ----
+  // ---- Write buffer slot ----
+  // A write takes its slot and writes the buffer in stage B, whether or not
+  // the recheck accepts it, so that the late accept never reaches the buffer.
+  // A slot written for a request that is then dropped stays free. The slot
+  // of the write waiting in the request register is held out of the pick.
+  logic       [ENTRIES-1:0] slot_taken_r;
+  logic       [ENTRIES-1:0] slot_grant;
+  epm_entry_t               slot_index;
+  logic                     slot_found;
+  logic                     reserve_read;
+  logic                     reserve_write;
+
+  epm_pick_first #(
+      .N(ENTRIES)
+  ) u_write_free (
+      .i_req  (~write_valid_r & ~slot_taken_r),
+      .o_grant(slot_grant),
+      .o_index(slot_index),
+      .o_valid(slot_found)
+  );
+
+  assign reserve_read  = i_adm_valid && !i_adm_write;
+  assign reserve_write = i_adm_valid && i_adm_write;
+
+  // ---- Request register ----
+  // Allocation runs one cycle after stage B, from registered fields only.
+  // The epoch and lane generation are sampled in stage B, where the request
+  // was checked.
+  logic           req_valid_r;
+  logic           req_write_r;
+  epm_source_e    req_source_r;
+  epm_class_e     req_cls_r;
+  epm_lane_t      req_lane_r;
+  epm_host_t      req_host_r;
+  epm_tag_t       req_tag_r;
+  epm_dram_addr_t req_line_r;
+  logic           req_zero_r;
+  logic           req_epoch_r;
+  logic           req_gen_r;
+  epm_entry_t     req_slot_r;
+  logic           req_slot_found_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_valid_r      <= 1'b0;
+      req_write_r      <= 1'b0;
+      req_source_r     <= SRC_HOST;
+      req_cls_r        <= CLASS_BW;
+      req_lane_r       <= '0;
+      req_host_r       <= '0;
+      req_tag_r        <= '0;
+      req_line_r       <= '0;
+      req_zero_r       <= 1'b0;
+      req_epoch_r      <= 1'b0;
+      req_gen_r        <= 1'b0;
+      req_slot_r       <= '0;
+      req_slot_found_r <= 1'b0;
+      slot_taken_r     <= '0;
+    end else begin
+      req_valid_r      <= i_adm_valid;
+      req_write_r      <= i_adm_write;
+      req_source_r     <= i_adm_source;
+      req_cls_r        <= i_adm_cls;
+      req_lane_r       <= i_adm_lane;
+      req_host_r       <= i_adm_host;
+      req_tag_r        <= i_adm_tag;
+      req_line_r       <= i_adm_dram;
+      req_zero_r       <= i_adm_zero;
+      req_epoch_r      <= i_epoch;
+      req_gen_r        <= i_lane_gen[i_adm_lane[LANE_INDEX_W-1:0]];
+      req_slot_r       <= slot_index;
+      req_slot_found_r <= slot_found;
+      slot_taken_r     <= reserve_write ? slot_grant : '0;
+    end
+  end
+
+  // ---- Free read entry ----
   logic       [ENTRIES-1:0] read_alloc_grant;
   epm_entry_t               read_alloc_index;
   logic                     read_alloc_found;
-  logic       [ENTRIES-1:0] write_alloc_grant;
-  epm_entry_t               write_alloc_index;
-  logic                     write_alloc_found;
 
   epm_pick_first #(
       .N(ENTRIES)
@@ -122,15 +196,6 @@ module epm_tracker_part
       .o_valid(read_alloc_found)
   );
 
-  epm_pick_first #(
-      .N(ENTRIES)
-  ) u_write_free (
-      .i_req  (~write_valid_r),
-      .o_grant(write_alloc_grant),
-      .o_index(write_alloc_index),
-      .o_valid(write_alloc_found)
-  );
-
   // ---- Hazard compare ----
   epm_dram_addr_t               line;
   logic           [ENTRIES-1:0] read_match;
@@ -139,7 +204,7 @@ module epm_tracker_part
   epm_entry_t                   tail_index;
   logic                         tail_pending;
 
-  assign line = i_adm_dram;
+  assign line = req_line_r;
 
   for (genvar i = 0; i < ENTRIES; i++) begin : g_compare
     assign read_match[i]  = read_valid_r[i] && (read_line_r[i] == line);
@@ -160,7 +225,7 @@ module epm_tracker_part
     end
   end
 
-  // ---- Stage B decision ----
+  // ---- Allocation decision ----
   logic               admit_read;
   logic               admit_write;
   logic               read_zero;
@@ -169,24 +234,25 @@ module epm_tracker_part
   logic [ENTRIES-1:0] war_new;
   logic               host_source;
 
-  assign host_source            = (i_adm_source == SRC_HOST);
-  assign admit_read             = i_adm_valid && !i_adm_write;
-  assign admit_write            = i_adm_valid && i_adm_write;
-  assign read_zero              = admit_read && i_adm_zero;
-  assign read_forward           = admit_read && !i_adm_zero && tail_pending;
-  assign read_to_dram           = admit_read && !i_adm_zero && !tail_pending;
+  assign host_source            = (req_source_r == SRC_HOST);
+  assign admit_read             = req_valid_r && !req_write_r;
+  assign admit_write            = req_valid_r && req_write_r;
+  assign read_zero              = admit_read && req_zero_r;
+  assign read_forward           = admit_read && !req_zero_r && tail_pending;
+  assign read_to_dram           = admit_read && !req_zero_r && !tail_pending;
 
   // Only reads that will still issue a RD hold a later write back
   assign war_new                = read_match & read_needs_rd_r & ~read_issue;
 
   assign o_sched_alloc.valid    = read_to_dram || admit_write;
   assign o_sched_alloc.is_write = admit_write;
-  assign o_sched_alloc.index    = admit_write ? write_alloc_index : read_alloc_index;
+  assign o_sched_alloc.index    = admit_write ? req_slot_r : read_alloc_index;
   assign o_sched_alloc.dram     = line;
-  assign o_sched_alloc.cls      = host_source ? i_adm_cls : CLASS_BW;
+  assign o_sched_alloc.cls      = host_source ? req_cls_r : CLASS_BW;
 
-  assign o_wb_write.valid       = admit_write;
-  assign o_wb_write.index       = write_alloc_index;
+  // Stage B, with the slot picked above
+  assign o_wb_write.valid       = i_adm_grant && i_adm_write;
+  assign o_wb_write.index       = slot_index;
   assign o_wb_write.data        = (i_adm_source == SRC_CLEAR) ? '0 : i_adm_data;
 
   always_ff @(posedge i_clk) begin
@@ -211,22 +277,21 @@ module epm_tracker_part
       read_needs_rd_r <= '0;
     end else begin
       read_valid_r <= (read_valid_r & ~line_free) | read_alloc;
-      read_needs_rd_r <= (read_needs_rd_r & ~read_issue & ~line_free) |
-          (read_to_dram ? read_alloc_grant : '0);
+      read_needs_rd_r <= (read_needs_rd_r & ~read_issue) | (read_to_dram ? read_alloc_grant : '0);
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < ENTRIES; i++) begin
       if (read_alloc[i]) begin
-        read_scrub_r[i] <= (i_adm_source == SRC_SCRUB);
-        read_gen_r[i]   <= i_lane_gen[i_adm_lane[LANE_INDEX_W-1:0]];
-        read_epoch_r[i] <= i_epoch;
+        read_scrub_r[i] <= (req_source_r == SRC_SCRUB);
+        read_gen_r[i]   <= req_gen_r;
+        read_epoch_r[i] <= req_epoch_r;
         read_line_r[i]  <= line;
-        read_lane_r[i]  <= i_adm_lane;
-        read_host_r[i]  <= i_adm_host;
-        read_tag_r[i]   <= i_adm_tag;
-        read_cls_r[i]   <= i_adm_cls;
+        read_lane_r[i]  <= req_lane_r;
+        read_host_r[i]  <= req_host_r;
+        read_tag_r[i]   <= req_tag_r;
+        read_cls_r[i]   <= req_cls_r;
       end
     end
   end
@@ -242,14 +307,14 @@ module epm_tracker_part
   logic [ENTRIES-1:0] write_freed;
   logic [ENTRIES-1:0] pin;
 
-  assign write_alloc = admit_write ? write_alloc_grant : '0;
+  assign write_alloc = slot_taken_r;
   assign pin         = read_forward ? tail : '0;
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
       write_done_nxt[i] = write_done_r[i] || data_done[i];
       write_pins_nxt[i] = write_pins_r[i] + PIN_W'(pin[i]) - PIN_W'(fwd_done[i]);
-      write_war_nxt[i] = write_war_r[i] & ~read_issue & ~line_free;
+      write_war_nxt[i] = write_war_r[i] & ~read_issue;
       write_waits_nxt[i] = write_waits_r[i] && !write_issue[write_waits_for_r[i]];
 
       // A freed write has sent its data and no forward copy still reads it.
@@ -296,11 +361,11 @@ module epm_tracker_part
     for (int i = 0; i < ENTRIES; i++) begin
       if (write_alloc[i]) begin
         write_host_r[i]      <= host_source;
-        write_gen_r[i]       <= i_lane_gen[i_adm_lane[LANE_INDEX_W-1:0]];
-        write_epoch_r[i]     <= i_epoch;
+        write_gen_r[i]       <= req_gen_r;
+        write_epoch_r[i]     <= req_epoch_r;
         write_line_r[i]      <= line;
         write_waits_for_r[i] <= tail_index;
-        write_lane_r[i]      <= i_adm_lane;
+        write_lane_r[i]      <= req_lane_r;
       end
     end
   end
@@ -317,27 +382,28 @@ module epm_tracker_part
   end
 
   // ---- Free counts ----
-  // The sums are formed from early signals, and the admission decision, which
-  // arrives late through the stage-B checks, only selects the decremented one.
-  // A write is never admitted in the cycle that pins one, and pin is one-hot,
-  // so at most one is taken from the write sum.
+  // An entry is counted as taken from stage B, a cycle before its allocation,
+  // so stage A sees the same counts as with allocation in stage B. The sums
+  // are formed from early signals, and the stage-B decision, which arrives
+  // late through the rechecks, only selects the decremented one. Pin is
+  // one-hot, so at most one pinned write is taken back from the write sum.
   logic [ENTRY_W:0] free_read_r;
   logic [ENTRY_W:0] free_write_r;
   logic [ENTRY_W:0] read_sum;
   logic [ENTRY_W:0] write_sum;
-  logic             write_take;
 
-  assign read_sum   = free_read_r + (ENTRY_W + 1)'(i_line_free);
-  assign write_sum  = free_write_r + (ENTRY_W + 1)'($countones(freed_early));
-  assign write_take = admit_write || ((freed_early & pin) != '0);
+  assign read_sum = i_line_free ? (free_read_r + 1'b1) : free_read_r;
+  assign write_sum = free_write_r + (ENTRY_W + 1)'($countones(
+      freed_early
+  )) - (ENTRY_W + 1)'((freed_early & pin) != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       free_read_r  <= (ENTRY_W + 1)'(ENTRIES);
       free_write_r <= (ENTRY_W + 1)'(ENTRIES);
     end else begin
-      free_read_r  <= admit_read ? (read_sum - 1'b1) : read_sum;
-      free_write_r <= write_take ? (write_sum - 1'b1) : write_sum;
+      free_read_r  <= reserve_read ? (read_sum - 1'b1) : read_sum;
+      free_write_r <= reserve_write ? (write_sum - 1'b1) : write_sum;
     end
   end
 
@@ -345,28 +411,49 @@ module epm_tracker_part
   assign o_free_write = free_write_r;
 
   // ---- Line lookup ----
-  epm_lane_t line_lane;
+  // Every entry forms its own route from its registers and the live lane
+  // generations, so the index of the offered line only selects finished bits.
+  logic [ENTRIES-1:0]             read_old;
+  logic [ENTRIES-1:0][NLANES-1:0] read_route;
 
-  assign line_lane = read_lane_r[i_line_index];
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_route
+    assign read_old[i] = !read_scrub_r[i] &&
+        (read_gen_r[i] != i_lane_gen[read_lane_r[i][LANE_INDEX_W-1:0]]);
+
+    for (genvar lane = 0; lane < NLANES; lane++) begin : g_lane
+      assign read_route[i][lane] = !read_scrub_r[i] && !read_old[i] &&
+          (int'(read_lane_r[i]) == lane);
+    end
+  end
+
   assign o_line_entry_valid = read_valid_r[i_line_index];
   assign o_line_scrub = read_scrub_r[i_line_index];
-  assign o_line_old         = !read_scrub_r[i_line_index] &&
-      (read_gen_r[i_line_index] != i_lane_gen[line_lane[LANE_INDEX_W-1:0]]);
-  assign o_line_lane = line_lane;
+  assign o_line_old = read_old[i_line_index];
+  assign o_line_route = read_route[i_line_index];
   assign o_line_host = read_host_r[i_line_index];
   assign o_line_tag = read_tag_r[i_line_index];
   assign o_line_cls = read_cls_r[i_line_index];
   assign o_line_dram = read_line_r[i_line_index];
 
   // ---- Drain and port status ----
+  // The request register counts like an entry
+  logic req_lane_use;
+
+  assign req_lane_use = req_write_r ? host_source : (req_source_r != SRC_SCRUB);
+
   always_comb begin
     o_epoch_live = '0;
     o_lane_old   = '0;
+    if (req_valid_r) begin
+      o_epoch_live[req_epoch_r] = 1'b1;
+      if (req_lane_use && (req_gen_r != i_lane_gen[req_lane_r[LANE_INDEX_W-1:0]])) begin
+        o_lane_old[req_lane_r[LANE_INDEX_W-1:0]] = 1'b1;
+      end
+    end
     for (int i = 0; i < ENTRIES; i++) begin
       if (read_valid_r[i]) begin
         o_epoch_live[read_epoch_r[i]] = 1'b1;
-        if (!read_scrub_r[i] &&
-            (read_gen_r[i] != i_lane_gen[read_lane_r[i][LANE_INDEX_W-1:0]])) begin
+        if (read_old[i]) begin
           o_lane_old[read_lane_r[i][LANE_INDEX_W-1:0]] = 1'b1;
         end
       end
@@ -387,11 +474,20 @@ module epm_tracker_part
   else $error("epm_tracker_part: read admitted with no free read entry");
 
   a_write_entry_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) admit_write |-> write_alloc_found)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reserve_write |-> slot_found)
   else $error("epm_tracker_part: write admitted with no free write entry");
 
+  a_write_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    admit_write |-> req_slot_found_r && !write_valid_r[req_slot_r] && slot_taken_r[req_slot_r])
+  else $error("epm_tracker_part: write allocated to a live or unpicked slot");
+
+  a_valid_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_adm_valid |-> i_adm_grant)
+  else $error("epm_tracker_part: request accepted without a grant");
+
   a_one_tail :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_adm_valid |-> $onehot0(tail))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_valid_r |-> $onehot0(tail))
   else $error("epm_tracker_part: more than one tail write for a line");
 
   a_pin_one_write :
@@ -434,13 +530,13 @@ module epm_tracker_part
   a_free_read_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(free_read_r) == $countones(
       ~read_valid_r
-  ))
+  ) - int'(admit_read))
   else $error("epm_tracker_part: free read count does not match the entries");
 
   a_free_write_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(free_write_r) == $countones(
       ~write_valid_r
-  ))
+  ) - int'(admit_write))
   else $error("epm_tracker_part: free write count does not match the entries");
 
   a_tail_once_per_line :

@@ -457,6 +457,7 @@ module tb_epm_tracker;
         directed_line = host_lines[1][2][0];
         sched_hold[2] = 1'b1;
         directed_forwards_before = forwards;
+        directed_first_write = -1;
         directed_step++;
       end
       1, 2, 3: begin
@@ -707,7 +708,7 @@ module tb_epm_tracker;
         fail($sformatf("epoch %0d not idle without entries", e));
     end
 
-    // Local reads decided in stage B a cycle ago
+    // Local reads decided at allocation a cycle ago
     for (int sc = 0; sc < SC; sc++) begin
       if (local_rd[sc].valid != local_expect[sc]) begin
         fail($sformatf(
@@ -860,17 +861,135 @@ module tb_epm_tracker;
     return (extent.state == EXT_ACTIVE || extent.state == EXT_CLEARING) && extent.owner == req.host;
   endfunction
 
+  // Requests that passed stage B, allocated in the next cycle
+  typedef struct {
+    epm_dec_req_t req;
+    bit [30:0]    key;
+    bit           host;
+    epm_line_t    data;
+    int           slot;
+    bit           zero;
+    bit           epoch;
+    bit           gen;
+  } held_t;
+
+  held_t held[$];
+
+  task automatic allocate(held_t entry);
+    epm_dec_req_t req;
+    int           sc;
+    int           index;
+    bit           old_gen;
+
+    req     = entry.req;
+    sc      = int'(req.sc);
+    old_gen = (lane_gen[req.lane] != entry.gen);
+    if (old_gen && !lane_flushing[req.lane]) fail("lane reopened with an old request still held");
+
+    if (req.is_write) begin
+      if (!sched_alloc[sc].valid || !sched_alloc[sc].is_write ||
+          int'(sched_alloc[sc].index) != entry.slot || sched_alloc[sc].dram != req.dram) begin
+        fail($sformatf("write on subchannel %0d not passed to the scheduler in its slot", sc));
+      end
+      index = entry.slot;
+      if (wr_live[sc][index]) fail("write allocated a live write entry");
+      writes_admitted++;
+      wr_live[sc][index]      = 1'b1;
+      wr_old[sc][index]       = entry.host && old_gen;
+      wr_lane[sc][index]      = entry.host ? int'(req.lane) : -1;
+      wr_issued[sc][index]    = 1'b0;
+      wr_done[sc][index]      = 1'b0;
+      wr_pins[sc][index]      = 0;
+      wr_epoch[sc][index]     = entry.epoch;
+      wr_key[sc][index]       = entry.key;
+      wr_waits_for[sc][index] = -1;
+      if (youngest_write.exists(entry.key) && !wr_issued[sc][youngest_write[entry.key]]) begin
+        wr_waits_for[sc][index] = youngest_write[entry.key];
+      end
+      for (int r = 0; r < ENTRIES; r++) begin
+        wr_war[sc][index][r] = rd_live[sc][r] && rd_needs_rd[sc][r] && (rd_key[sc][r] == entry.key);
+      end
+      youngest_write[entry.key] = index;
+      live_epoch[entry.epoch]++;
+      busy_expect[entry.epoch] = 1'b1;
+      idle_expect[entry.epoch] = 1'b0;
+      sched_writes[sc].push_back(index);
+      ref_mem[entry.key] = entry.data;
+      if (directed_step >= 1 && directed_step <= 5 && entry.key == key_of(directed_line)) begin
+        if (directed_first_write < 0) directed_first_write = index;
+        else directed_second_write = index;
+      end
+    end else begin
+      bit forward;
+      forward = !entry.zero && youngest_write.exists(entry.key) &&
+          !wr_issued[sc][youngest_write[entry.key]];
+      reads_admitted++;
+      live_epoch[entry.epoch]++;
+      busy_expect[entry.epoch] = 1'b1;
+      idle_expect[entry.epoch] = 1'b0;
+      if (entry.zero || forward) begin
+        if (sched_alloc[sc].valid) fail("local read also sent to the scheduler");
+        if (entry.zero) zero_fills++;
+        if (forward) begin
+          forwards++;
+          wr_pins[sc][youngest_write[entry.key]]++;
+        end
+        local_expect[sc]       = 1'b1;
+        local_expect_zero[sc]  = entry.zero;
+        local_expect_write[sc] = forward ? youngest_write[entry.key] : -1;
+        local_expect_lane[sc]  = int'(req.lane);
+        local_expect_tag[sc]   = int'(req.tag);
+        local_expect_scrub[sc] = (req.source == SRC_SCRUB);
+        local_expect_epoch[sc] = entry.epoch;
+        local_expect_data[sc]  = ref_mem[entry.key];
+        local_expect_key[sc]   = entry.key;
+      end else begin
+        if (!sched_alloc[sc].valid || sched_alloc[sc].is_write || sched_alloc[sc].dram != req.dram) begin
+          fail($sformatf("read on subchannel %0d not sent to the scheduler", sc));
+        end
+        if (sched_alloc[sc].cls != (entry.host ? req.cls : CLASS_BW))
+          fail("scheduler entry has the wrong class");
+        index = int'(sched_alloc[sc].index);
+        if (rd_live[sc][index]) fail("read allocated a live read entry");
+        rd_live[sc][index]      = 1'b1;
+        rd_needs_rd[sc][index]  = 1'b1;
+        rd_scrub[sc][index]     = (req.source == SRC_SCRUB);
+        rd_abandoned[sc][index] = (req.source != SRC_SCRUB) && old_gen;
+        rd_epoch[sc][index]     = entry.epoch;
+        rd_lane[sc][index]      = int'(req.lane);
+        rd_tag[sc][index]       = int'(req.tag);
+        rd_expect[sc][index]    = ref_mem[entry.key];
+        rd_key[sc][index]       = entry.key;
+        sched_reads[sc].push_back(index);
+      end
+    end
+  endtask
+
   task automatic monitor_admissions();
+    held_t    next_held[$];
+    bit [SC-1:0] allocating;
+
     rsp_expect    = '0;
     reject_expect = '0;
     clr_expect    = 1'b0;
 
+    // Allocation of the requests that passed stage B a cycle ago
+    allocating = '0;
+    foreach (held[i]) begin
+      allocating[held[i].req.sc] = 1'b1;
+      allocate(held[i]);
+    end
+    for (int sc = 0; sc < SC; sc++) begin
+      if (!allocating[sc] && sched_alloc[sc].valid) fail("scheduler entry without a request");
+    end
+
+    // Stage B
     for (int k = 0; k < 2; k++) begin
       epm_dec_req_t        req;
       int                  sc;
       bit           [30:0] key;
       bit                  host;
-      int                  index;
+      held_t               entry;
 
       if (!adm_valid[k]) continue;
       req  = adm_req[k];
@@ -879,6 +998,22 @@ module tb_epm_tracker;
       host = (req.source == SRC_HOST);
       if (int'(epoch) == 0) idle_expect[0] = 1'b0;
       else idle_expect[1] = 1'b0;
+
+      // Every granted write is written to a slot that no live or held write uses
+      entry.slot = -1;
+      if (req.is_write) begin
+        if (!wb_write[sc].valid ||
+            wb_write[sc].data != ((req.source == SRC_CLEAR) ? '0 : adm_data[k])) begin
+          fail($sformatf("write on subchannel %0d not written to the buffer", sc));
+        end
+        entry.slot = int'(wb_write[sc].index);
+        if (wr_live[sc][entry.slot]) fail("write buffer slot of a live write overwritten");
+        foreach (held[i]) begin
+          if (held[i].req.sc == req.sc && held[i].slot == entry.slot)
+            fail("write buffer slot of a held write overwritten");
+        end
+        wbuf[sc][entry.slot] = wb_write[sc].data;
+      end
 
       if (host) begin
         rsp_expect_gen[k]    = lane_gen[req.lane];
@@ -895,7 +1030,6 @@ module tb_epm_tracker;
             reject_expect[k].valid = 1'b1;
             reject_expect[k].host  = req.host;
           end
-          if (sched_alloc[sc].valid || wb_write[sc].valid) fail("rejected request took an entry");
           continue;
         end
       end
@@ -905,49 +1039,12 @@ module tb_epm_tracker;
           scrub_writebacks++;
           if (scrub_written || key != scrub_key) begin
             scrub_wb_dropped++;
-            if (sched_alloc[sc].valid || wb_write[sc].valid)
-              fail("stale scrub write-back admitted");
             continue;
           end
         end
-        if (!sched_alloc[sc].valid || !sched_alloc[sc].is_write || !wb_write[sc].valid ||
-            sched_alloc[sc].index != wb_write[sc].index || sched_alloc[sc].dram != req.dram) begin
-          fail($sformatf("write on subchannel %0d not passed to the scheduler and buffer", sc));
-        end
-        if (wb_write[sc].data != ((req.source == SRC_CLEAR) ? '0 : adm_data[k])) begin
-          fail("write buffer data differs from the admitted data");
-        end
-        index = int'(wb_write[sc].index);
-        if (wr_live[sc][index]) fail("write allocated a live write entry");
-        writes_admitted++;
-        wr_live[sc][index]      = 1'b1;
-        wr_old[sc][index]       = 1'b0;
-        wr_lane[sc][index]      = host ? int'(req.lane) : -1;
-        wr_issued[sc][index]    = 1'b0;
-        wr_done[sc][index]      = 1'b0;
-        wr_pins[sc][index]      = 0;
-        wr_epoch[sc][index]     = epoch;
-        wr_key[sc][index]       = key;
-        wbuf[sc][index]         = wb_write[sc].data;
-        wr_waits_for[sc][index] = -1;
-        if (youngest_write.exists(key) && !wr_issued[sc][youngest_write[key]]) begin
-          wr_waits_for[sc][index] = youngest_write[key];
-        end
-        for (int r = 0; r < ENTRIES; r++) begin
-          wr_war[sc][index][r] = rd_live[sc][r] && rd_needs_rd[sc][r] && (rd_key[sc][r] == key);
-        end
-        youngest_write[key] = index;
         wr_count[sc]++;
-        live_epoch[epoch]++;
-        busy_expect[epoch] = 1'b1;
-        sched_writes[sc].push_back(index);
-        ref_mem[key] = wb_write[sc].data;
         if (scrub_open && key == scrub_key && req.source != SRC_SCRUB) scrub_written = 1'b1;
         if (scrub_wb_pending && key == scrub_key && req.source != SRC_SCRUB) scrub_written = 1'b1;
-        if (directed_step >= 1 && directed_step <= 4 && key == key_of(directed_line)) begin
-          if (directed_step == 2) directed_first_write = index;
-          else directed_second_write = index;
-        end
         if (host) begin
           rsp_expect[k].valid  = 1'b1;
           rsp_expect[k].status = STS_OK;
@@ -957,14 +1054,7 @@ module tb_epm_tracker;
           clears_admitted++;
         end
       end else begin
-        bit zero;
-        bit forward;
-        zero    = zero_region(req);
-        forward = !zero && youngest_write.exists(key) && !wr_issued[sc][youngest_write[key]];
-        reads_admitted++;
         rd_count[sc]++;
-        live_epoch[epoch]++;
-        busy_expect[epoch] = 1'b1;
         if (req.source == SRC_SCRUB) begin
           scrub_reads++;
           scrub_open    = 1'b1;
@@ -972,51 +1062,29 @@ module tb_epm_tracker;
           scrub_written = 1'b0;
           scrub_req     = req;
         end
-        if (zero || forward) begin
-          if (sched_alloc[sc].valid) fail("local read also sent to the scheduler");
-          if (zero) zero_fills++;
-          if (forward) begin
-            forwards++;
-            wr_pins[sc][youngest_write[key]]++;
-          end
-          local_expect[sc]       = 1'b1;
-          local_expect_zero[sc]  = zero;
-          local_expect_write[sc] = forward ? youngest_write[key] : -1;
-          local_expect_lane[sc]  = int'(req.lane);
-          local_expect_tag[sc]   = int'(req.tag);
-          local_expect_scrub[sc] = (req.source == SRC_SCRUB);
-          local_expect_epoch[sc] = epoch;
-          local_expect_data[sc]  = ref_mem[key];
-          local_expect_key[sc]   = key;
-        end else begin
-          if (!sched_alloc[sc].valid || sched_alloc[sc].is_write || sched_alloc[sc].dram != req.dram) begin
-            fail($sformatf("read on subchannel %0d not sent to the scheduler", sc));
-          end
-          if (sched_alloc[sc].cls != (host ? req.cls : CLASS_BW))
-            fail("scheduler entry has the wrong class");
-          index = int'(sched_alloc[sc].index);
-          if (rd_live[sc][index]) fail("read allocated a live read entry");
-          rd_live[sc][index]      = 1'b1;
-          rd_needs_rd[sc][index]  = 1'b1;
-          rd_scrub[sc][index]     = (req.source == SRC_SCRUB);
-          rd_abandoned[sc][index] = 1'b0;
-          rd_epoch[sc][index]     = epoch;
-          rd_lane[sc][index]      = int'(req.lane);
-          rd_tag[sc][index]       = int'(req.tag);
-          rd_expect[sc][index]    = ref_mem[key];
-          rd_key[sc][index]       = key;
-          sched_reads[sc].push_back(index);
-        end
       end
+
+      entry.req   = req;
+      entry.key   = key;
+      entry.host  = host;
+      entry.data  = req.is_write ? wb_write[sc].data : '0;
+      entry.zero  = !req.is_write && zero_region(req);
+      entry.epoch = epoch;
+      entry.gen   = lane_gen[req.lane];
+      next_held.push_back(entry);
     end
 
-    // Subchannels without a grant see nothing
+    // Subchannels without a granted write see no buffer write
     for (int sc = 0; sc < SC; sc++) begin
       bit granted;
       granted = 1'b0;
-      for (int k = 0; k < 2; k++) granted |= adm_valid[k] && (int'(adm_req[k].sc) == sc);
-      if (!granted && (sched_alloc[sc].valid || wb_write[sc].valid)) fail("entry without a grant");
+      for (int k = 0; k < 2; k++) begin
+        granted |= adm_valid[k] && adm_req[k].is_write && (int'(adm_req[k].sc) == sc);
+      end
+      if (!granted && wb_write[sc].valid) fail("write buffer written without a write grant");
     end
+
+    held = next_held;
   endtask
 
   // ---- Monitor: lines ----
@@ -1186,7 +1254,7 @@ module tb_epm_tracker;
     for (int i = 0; i < DRAIN_LIMIT; i++) begin
       bit idle;
       @(posedge clk);
-      idle = !scrub_wb_pending;
+      idle = !scrub_wb_pending && (adm_valid == '0) && (held.size() == 0);
       for (int sc = 0; sc < SC; sc++) idle &= (rd_count[sc] == 0) && (wr_count[sc] == 0);
       for (int lane = 0; lane < NLANES; lane++) idle &= !lane_flushing[lane];
       if (idle) break;
@@ -1195,7 +1263,14 @@ module tb_epm_tracker;
     for (int sc = 0; sc < SC; sc++) begin
       if (rd_count[sc] != 0 || wr_count[sc] != 0 || free_read[sc] != 6'(ENTRIES) ||
           free_write[sc] != 6'(ENTRIES)) begin
-        fail($sformatf("subchannel %0d did not drain", sc));
+        fail($sformatf(
+             "subchannel %0d did not drain: %0d reads, %0d writes, %0d and %0d entries free",
+             sc,
+             rd_count[sc],
+             wr_count[sc],
+             free_read[sc],
+             free_write[sc]
+             ));
       end
     end
     if (epoch_idle != 2'b11) fail("epochs not idle after the drain");
