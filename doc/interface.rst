@@ -985,9 +985,9 @@ value.
 ---------------
 
 Each subchannel schedules the requests of its tracker partition, up to 32 reads
-and 32 writes. A request enters its subchannel queue in the core cycle in which
-admission stage B allocates its tracker entry, and the write completion of a host
-write leaves admission in the next cycle. A read served from a buffered write or by zero
+and 32 writes. A request enters its subchannel queue one core cycle after
+admission stage B, in the cycle in which its tracker entry is allocated, and the
+write completion of a host write leaves admission in that same cycle. A read served from a buffered write or by zero
 fill never enters the queue. A request leaves the queue when its RD or WR issues.
 Zero writes of the clear and scrub requests are queued like host requests of the
 bandwidth class.
@@ -1017,7 +1017,7 @@ that core cycle. The other requesters of its subchannel are ranked as in section
    =================  ============================================================
 
 A request that meets every condition from its arrival and meets no other
-requester of its subchannel enters its subchannel queue at most 14 core cycles
+requester of its subchannel enters its subchannel queue at most 15 core cycles
 after its request message at the host port. When other queues of its rank ask for
 the same subchannel, it is granted no later than the grant to that subchannel
 that follows one grant to each of them.
