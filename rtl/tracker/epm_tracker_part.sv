@@ -72,6 +72,7 @@ module epm_tracker_part
   epm_host_t                    read_host_r      [ENTRIES];
   epm_tag_t                     read_tag_r       [ENTRIES];
   epm_class_e                   read_cls_r       [ENTRIES];
+  logic           [ NLANES-1:0] read_route_r     [ENTRIES];
 
   // ---- Write entries ----
   logic           [ENTRIES-1:0] write_valid_r;
@@ -267,7 +268,13 @@ module epm_tracker_part
   end
 
   // ---- Read entry update ----
+  // A read keeps the one-hot lane its line goes to, none for a scrub read
   logic [ENTRIES-1:0] read_alloc;
+  logic [ NLANES-1:0] req_route;
+
+  for (genvar lane = 0; lane < NLANES; lane++) begin : g_req_route
+    assign req_route[lane] = (req_source_r != SRC_SCRUB) && (int'(req_lane_r) == lane);
+  end
 
   assign read_alloc = admit_read ? read_alloc_grant : '0;
 
@@ -292,6 +299,7 @@ module epm_tracker_part
         read_host_r[i]  <= req_host_r;
         read_tag_r[i]   <= req_tag_r;
         read_cls_r[i]   <= req_cls_r;
+        read_route_r[i] <= req_route;
       end
     end
   end
@@ -384,15 +392,17 @@ module epm_tracker_part
   // ---- Free counts ----
   // An entry is counted as taken from stage B, a cycle before its allocation,
   // so stage A sees the same counts as with allocation in stage B. The sums
-  // are formed from early signals, and the stage-B decision, which arrives
-  // late through the rechecks, only selects the decremented one. Pin is
-  // one-hot, so at most one pinned write is taken back from the write sum.
+  // are formed from early signals, and the late stage-B decision and line
+  // free only select among them, the line free last. Pin is one-hot, so at
+  // most one pinned write is taken back from the write sum.
   logic [ENTRY_W:0] free_read_r;
   logic [ENTRY_W:0] free_write_r;
-  logic [ENTRY_W:0] read_sum;
+  logic [ENTRY_W:0] read_kept;
+  logic [ENTRY_W:0] read_returned;
   logic [ENTRY_W:0] write_sum;
 
-  assign read_sum = i_line_free ? (free_read_r + 1'b1) : free_read_r;
+  assign read_kept = reserve_read ? (free_read_r - 1'b1) : free_read_r;
+  assign read_returned = reserve_read ? free_read_r : (free_read_r + 1'b1);
   assign write_sum = free_write_r + (ENTRY_W + 1)'($countones(
       freed_early
   )) - (ENTRY_W + 1)'((freed_early & pin) != '0);
@@ -402,7 +412,7 @@ module epm_tracker_part
       free_read_r  <= (ENTRY_W + 1)'(ENTRIES);
       free_write_r <= (ENTRY_W + 1)'(ENTRIES);
     end else begin
-      free_read_r  <= reserve_read ? (read_sum - 1'b1) : read_sum;
+      free_read_r  <= i_line_free ? read_returned : read_kept;
       free_write_r <= reserve_write ? (write_sum - 1'b1) : write_sum;
     end
   end
@@ -411,31 +421,32 @@ module epm_tracker_part
   assign o_free_write = free_write_r;
 
   // ---- Line lookup ----
-  // Every entry forms its own route from its registers and the live lane
-  // generations, so the index of the offered line only selects finished bits.
-  logic [ENTRIES-1:0]             read_old;
-  logic [ENTRIES-1:0][NLANES-1:0] read_route;
+  // The index of the offered line selects registered bits only, and the lane
+  // generations are compared after the select, one per lane.
+  logic [ NLANES-1:0] line_route;
+  logic               line_gen;
+  logic [ NLANES-1:0] line_current;
+  logic [ENTRIES-1:0] read_old;
 
-  for (genvar i = 0; i < ENTRIES; i++) begin : g_route
-    assign read_old[i] = !read_scrub_r[i] &&
-        (read_gen_r[i] != i_lane_gen[read_lane_r[i][LANE_INDEX_W-1:0]]);
-
-    for (genvar lane = 0; lane < NLANES; lane++) begin : g_lane
-      assign read_route[i][lane] = !read_scrub_r[i] && !read_old[i] &&
-          (int'(read_lane_r[i]) == lane);
-    end
-  end
+  assign line_route         = read_route_r[i_line_index];
+  assign line_gen           = read_gen_r[i_line_index];
+  assign line_current       = ~(i_lane_gen ^{NLANES{line_gen}});
 
   assign o_line_entry_valid = read_valid_r[i_line_index];
-  assign o_line_scrub = read_scrub_r[i_line_index];
-  assign o_line_old = read_old[i_line_index];
-  assign o_line_route = read_route[i_line_index];
-  assign o_line_host = read_host_r[i_line_index];
-  assign o_line_tag = read_tag_r[i_line_index];
-  assign o_line_cls = read_cls_r[i_line_index];
-  assign o_line_dram = read_line_r[i_line_index];
+  assign o_line_scrub       = read_scrub_r[i_line_index];
+  assign o_line_old         = ((line_route & ~line_current) != '0);
+  assign o_line_route       = line_route & line_current;
+  assign o_line_host        = read_host_r[i_line_index];
+  assign o_line_tag         = read_tag_r[i_line_index];
+  assign o_line_cls         = read_cls_r[i_line_index];
+  assign o_line_dram        = read_line_r[i_line_index];
 
   // ---- Drain and port status ----
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_old
+    assign read_old[i] = !read_scrub_r[i] &&
+        (read_gen_r[i] != i_lane_gen[read_lane_r[i][LANE_INDEX_W-1:0]]);
+  end
+
   // The request register counts like an entry
   logic req_lane_use;
 
