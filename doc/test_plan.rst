@@ -155,25 +155,25 @@ p_drain_waits                 a draining extent leaves only after the old       
                               epoch settled three cycles and went idle
 p_drain_not_active            a drained extent never becomes active directly    extent_mgr, 13 cycles   tops
 p_free_to_clearing            a free extent never becomes active directly       extent_mgr, 13 cycles   tops
-p_read_entry                  an admitted read finds a free read entry          tracker, 12 cycles      tops
-p_write_entry                 an admitted write finds a free write entry        tracker, 12 cycles      tops
-p_read_entry_free             a read entry in flight is not allocated again     tracker, 12 cycles      tops
-p_write_entry_free            a write entry in flight is not allocated again    tracker, 12 cycles      tops
-p_free_read_count             the free read count equals the free entries       tracker, 12 cycles      tops
-p_free_write_count            the free write count equals the free entries      tracker, 12 cycles      tops
-p_read_live                   a read entry stays live until its line is freed   tracker, 12 cycles      tops
-p_line_identity               a freed line carries the lane, host and tag of    tracker, 12 cycles      tops
+p_read_entry                  an admitted read finds a free read entry          tracker, 13 cycles      tops
+p_write_entry                 an admitted write finds a free write entry        tracker, 13 cycles      tops
+p_read_entry_free             a read entry in flight is not allocated again     tracker, 13 cycles      tops
+p_write_entry_free            a write entry in flight is not allocated again    tracker, 13 cycles      tops
+p_free_read_count             the free read count equals the free entries       tracker, 13 cycles      tops
+p_free_write_count            the free write count equals the free entries      tracker, 13 cycles      tops
+p_read_live                   a read entry stays live until its line is freed   tracker, 13 cycles      tops
+p_line_identity               a freed line carries the lane, host and tag of    tracker, 13 cycles      tops
                               the read that took the entry
-p_pinned_kept                 a write is not freed while a forward copy still   tracker, 12 cycles      tops
+p_pinned_kept                 a write is not freed while a forward copy still   tracker, 13 cycles      tops
                               reads its slot
-p_forward_source_live         a forward copy reads a live write entry           tracker, 12 cycles      tops
-p_raw_forward                 a read behind the youngest write to its line,     tracker, 12 cycles      tops
+p_forward_source_live         a forward copy reads a live write entry           tracker, 13 cycles      tops
+p_raw_forward                 a read behind the youngest write to its line,     tracker, 13 cycles      tops
                               whose WR has not issued, copies that write
-p_raw_dram                    a read behind the youngest write to its line,     tracker, 12 cycles      tops
+p_raw_dram                    a read behind the youngest write to its line,     tracker, 13 cycles      tops
                               whose WR has issued, goes to DRAM
-p_waw_blocked                 a later write to a line is held until the         tracker, 12 cycles      tops
+p_waw_blocked                 a later write to a line is held until the         tracker, 13 cycles      tops
                               earlier write's WR issued
-p_war_blocked                 a later write to a line is held until the         tracker, 12 cycles      tops
+p_war_blocked                 a later write to a line is held until the         tracker, 13 cycles      tops
                               earlier read's RD issued
 p_one_oldest                  the age matrix picks at most one entry            age_matrix, unbounded   tops
 p_oldest_eligible             the pick is an eligible entry                     age_matrix, unbounded   tops
@@ -239,9 +239,11 @@ the tracker stamps new requests with the current epoch.
 
 The tracker partition has no parameter for its size, so it is checked at its
 full 32 read and 32 write entries, on two lines that differ in one column
-bit, in a bounded check of 12 cycles (``abc bmc3``). Admission is free but
-for the rule of stage A that a request needs a free entry of its kind by the
-partition's own count. The scheduler and data path are free inputs held to
+bit, in a bounded check of 13 cycles (``abc bmc3``). The depth is one cycle
+more than the 12 used while entries were allocated in stage B itself, so that
+the check still covers as many allocations. Admission is free but for the rule
+of stage A that a request needs a free entry of its kind by the partition's
+own count, and stage B accepts only a request that stage A granted. The scheduler and data path are free inputs held to
 the rules that the partition itself asserts: an RD only for a queued read, a
 WR only for a queued write that is not blocked, write data done once after
 its WR, a forward copy done only after its local read, and a line freed only
@@ -250,8 +252,9 @@ time, chosen by the solver at admission, and the first later write to the
 same line, so that they hold for every such pair. A cover run of 8 cycles,
 made once outside the target, reached each watched case (forward, read to
 DRAM, line freed, write behind a write and write behind a read) within 4
-cycles, so the bounded check is not vacuous. The check takes about 2.5 CPU-minutes, most of it in the
-solver. Depth 12 reaches at most 12 entries of
+cycles, so the bounded check is not vacuous. That cover run was made before
+allocation moved one cycle after stage B and was not repeated. The check takes
+about 3 CPU-minutes, most of it in the solver. Depth 13 reaches at most 12 entries of
 either kind, so a full table and the order of the port generations and
 epochs are not covered, and the lane, host and tag lookup is checked only at
 the moment the line is freed. In simulation the properties watch the next
