@@ -254,7 +254,7 @@ made once outside the target, reached each watched case (forward, read to
 DRAM, line freed, write behind a write and write behind a read) within 4
 cycles, so the bounded check is not vacuous. That cover run was made before
 allocation moved one cycle after stage B and was not repeated. The check takes
-about 3 CPU-minutes, most of it in the solver. Depth 13 reaches at most 12 entries of
+about 2.5 to 3 CPU-minutes, most of it in the solver. Depth 13 reaches at most 12 entries of
 either kind, so a full table and the order of the port generations and
 epochs are not covered, and the lane, host and tag lookup is checked only at
 the moment the line is freed. In simulation the properties watch the next
