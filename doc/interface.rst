@@ -1058,40 +1058,80 @@ the claim on its bank described below. ``WR_LOW`` must be below ``WR_HIGH``, and
 a ``WR_HIGH`` above 32 never starts a drain.
 
 A read is aged once ``RD_AGE_CAP`` core cycles have passed since it entered its
-queue, and a write once ``WR_AGE_CAP`` cycles have passed. A cap of 0 makes every
-request aged when it enters. An aged request that misses the open row of its bank
-claims the bank. Column commands to a claimed bank stop for bandwidth-class reads
-that are not aged and, while no drain runs, for writes that are not aged, and the
-aged request may then precharge the row. Only latency-class reads, refresh,
-firmware commands and older aged requests go ahead of an aged request.
+queue, and a write once ``WR_AGE_CAP`` cycles have passed. A cap of 0 makes
+every request aged when it enters. An aged request that misses the open row of
+its bank claims the bank from the next core cycle on, until no aged request
+misses the row. Column commands to a claimed bank stop for bandwidth-class reads
+that are not aged and, while no drain runs, for writes that are not aged. A
+request that becomes aged while its bank is claimed, and hits the open row at
+that time, issues no column command to the bank and does not activate that row
+again until the claim ends or another row of the bank opens, even if it entered
+its queue before the claiming request. The claiming request precharges the row
+once no latency-class read, and no other aged request that may still issue to
+the bank, hits it. A write held by an older access to its line never holds the
+row. Only latency-class reads, refresh, firmware commands and requests that
+became aged earlier go ahead of an aged request.
 
-An aged request is served within a bound when, while it waits, it is the only
-aged request of its subchannel, no latency-class read to its DRAM rank is queued,
-no write drain runs, refresh is not enabled and the firmware queue is empty. Its
-RD or WR then issues at most
+An aged request is served within a bound when, while it waits, no latency-class
+read to its DRAM rank is queued, no write drain runs, refresh is not enabled, the
+firmware queue is empty, and every other aged request of its subchannel is of its
+own kind (all reads or all writes). Its RD or WR then issues at most
+``(A + 1) * T_AGE`` core cycles after it became aged, where
 
   ``T_AGE = ceil((max(tRAS, tRTP, CWL + 8 + tWR) + tRP + tRCD + tFAW) / 4) + 24``
 
-core cycles after it became aged, which is 81 cycles at the reset timings. No
-bound is given for other cases. In particular, aged requests that hit the open
-row hold back the precharge of an aged request that misses it, even when they
-are younger.
+is 81 cycles at the reset timings, and ``A`` is the number of requests of the
+subchannel that became aged before it and were still queued at that time. When
+it is the only aged request, ``A`` is 0 and the bound is ``T_AGE``. No bound is
+given for other cases.
 
 A row is closed in one of three ways:
 
-* A RD or WR carries auto-precharge when no other queued request of the
-  subchannel hits the open row of its bank at the time of its pick.
+* A RD or WR carries auto-precharge unless its row is kept open as described
+  below.
 * A queued request that misses the open row precharges it once it outranks
   every queued request that hits the row.
 * The page timer precharges a row that no queued request hits once the bank has
-  taken no ACT, RD or WR for the bank's timeout.
+  taken no ACT, RD or WR for more than the bank's timeout ``T``.
 
-With ``ADAPTIVE`` at 0 the timeout is ``PAGE_MAX`` core cycles. With ``ADAPTIVE``
-at 1 each bank keeps its own timeout ``T``, which starts at ``PAGE_MIN`` after a
-core reset and stays between ``PAGE_MIN`` and ``PAGE_MAX``. Every column command
-to a row after the first one since its ACT sets ``T`` to ``2T + 1``, or to
-``PAGE_MAX`` once ``T`` has reached half of it. A precharge by a missing request
-before the timeout has run out sets ``T`` to ``T / 2``, or to ``PAGE_MIN`` when
-that is not above it. Because a lone request closes its row by auto-precharge, a
-stream of row hits keeps its row open only while the next hit is queued before
-the previous one is picked.
+A RD or WR issued in core cycle c keeps its row open when either of the
+conditions below holds. Otherwise it carries auto-precharge.
+
+* Another request of the subchannel that entered its queue before cycle c, and
+  is still queued in cycle c, hits the row.
+* ``T`` is above ``PAGE_MIN``, and no request that entered its queue in cycle
+  c - 3 or earlier and is still queued in cycle c - 2 misses the row of the bank.
+  ``T`` is taken as the commands issued up to cycle c - 4 have left it.
+
+The first condition serves queued hits. The second keeps a row open for the next
+request of a stream when the bank's recent commands hit, and closes it at once
+for random traffic, whose misses bring ``T`` down to ``PAGE_MIN``.
+
+With ``ADAPTIVE`` at 0, ``T`` is ``PAGE_MAX``, so every lone RD or WR keeps its
+row open for the timer when ``PAGE_MAX`` is above ``PAGE_MIN``, and carries
+auto-precharge when the two are equal. With ``ADAPTIVE`` at 1 each bank keeps its
+own ``T``, which is ``PAGE_MIN`` after a core reset and stays between
+``PAGE_MIN`` and ``PAGE_MAX``. The commands of the bank change it as the table
+below gives. To grow, ``T`` is set to ``2T + 1``, or to ``PAGE_MAX`` once ``T``
+has reached half of it. To halve, ``T`` is set to ``T / 2``, or to ``PAGE_MIN``
+when that is not above it.
+
+.. table:: Page timeout updates with ADAPTIVE at 1
+
+   ==========  ==============================================================
+   ``T``       Command to the bank
+   ==========  ==============================================================
+   Grows       RD or WR after the first column command since the ACT of its
+               row
+   Grows       ACT to the row that the bank's last auto-precharge or timer
+               precharge closed
+   Halves      PRE issued at most ``T`` core cycles after the bank's last
+               ACT, RD or WR
+   ==========  ==============================================================
+
+Other commands leave ``T`` unchanged. A PRE issued more than ``T`` cycles after
+the bank's last ACT, RD or WR counts as a timer precharge, whatever its source.
+A PREab or PREsb clears the bank's record of the row it closed, so the next ACT
+does not grow ``T``. The page timer's PRE issues ``T + 5`` core cycles after the
+bank's last ACT, RD or WR, unless a row command of a higher rank takes that
+cycle, in which case it follows in a later cycle.
