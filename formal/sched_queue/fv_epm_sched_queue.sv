@@ -29,13 +29,15 @@ module fv_epm_sched_queue
     input logic                                pause,
     input logic                                col_may_issue,
     input logic                                drain,
-    input logic             [       RANKS-1:0] lat_rank
+    input logic             [       RANKS-1:0] lat_rank,
+    input logic             [       BANKS-1:0] keep
 );
 
   logic      [PART_ENTRIES-1:0]                valid;
   logic      [PART_ENTRIES-1:0]                hit;
   logic      [PART_ENTRIES-1:0]                lat;
   logic      [PART_ENTRIES-1:0]                aged;
+  logic      [PART_ENTRIES-1:0]                first;
   logic      [PART_ENTRIES-1:0][BANK_ID_W-1:0] bank_id;
   epm_cand_t                                   col_cand;
   epm_cand_t                                   row_cand;
@@ -66,10 +68,12 @@ module fv_epm_sched_queue
       .i_col_may_issue(col_may_issue),
       .i_drain        (drain),
       .i_lat_rank     (lat_rank),
+      .i_keep         (keep),
       .o_valid        (valid),
       .o_hit          (hit),
       .o_lat          (lat),
       .o_aged         (aged),
+      .o_first        (first),
       .o_bank_id      (bank_id),
       .o_col_cand     (col_cand),
       .o_row_cand     (row_cand)

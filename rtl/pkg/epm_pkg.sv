@@ -423,6 +423,7 @@ package epm_pkg;
     logic             wr_ok;
     logic [1:0]       wr_slot;
     logic             page_expired;
+    logic             page_keep;
   } epm_bank_ready_t;
 
   typedef epm_bank_ready_t [BANKS-1:0] epm_bank_vec_t;

@@ -26,7 +26,8 @@ module epm_bank_state
     output epm_need_t             o_act_need,
     output epm_need_t             o_pre_need,
     output epm_need_t             o_col_need,
-    output logic                  o_page_expired
+    output logic                  o_page_expired,
+    output logic                  o_page_keep
 );
 
   localparam logic RANK = BANK_ID[BANK_ID_W-1];
@@ -142,8 +143,9 @@ module epm_bank_state
   end
 
   // ---- Page timer ----
-  // The timeout halves after a conflict precharge and doubles after a
-  // second column command to the same open row.
+  // The timeout halves after a precharge that comes before it runs out, and
+  // grows after a second column command to the same open row or an ACT that
+  // reopens the row the last auto-precharge or timer precharge closed.
   logic [PAGE_W-1:0] idle_r;
   logic [PAGE_W-1:0] idle_nxt;
   logic [PAGE_W-1:0] timeout_r;
@@ -154,31 +156,49 @@ module epm_bank_state
   logic              used_r;
   logic              used_nxt;
   logic              expired_r;
+  logic              reopen_r;
+  logic              reopen_nxt;
+  logic [ ROW_W-1:0] reopen_row_r;
+  logic [ ROW_W-1:0] reopen_row_nxt;
+  logic              keep_r;
+
+  function automatic logic [PAGE_W-1:0] page_limit(input logic [PAGE_W-1:0] value);
+    if (!i_cfg.page_adaptive) return i_cfg.page_max;
+    if (value < i_cfg.page_min) return i_cfg.page_min;
+    if (value > i_cfg.page_max) return i_cfg.page_max;
+    return value;
+  endfunction
 
   always_comb begin
-    timeout = timeout_r;
-    if (timeout < i_cfg.page_min) timeout = i_cfg.page_min;
-    if (timeout > i_cfg.page_max) timeout = i_cfg.page_max;
-    if (!i_cfg.page_adaptive) timeout = i_cfg.page_max;
+    timeout = page_limit(timeout_r);
+    grown   = (timeout >= (i_cfg.page_max >> 1)) ? i_cfg.page_max : {timeout[PAGE_W-2:0], 1'b1};
+    shrunk  = ((timeout >> 1) <= i_cfg.page_min) ? i_cfg.page_min : (timeout >> 1);
 
-    grown  = (timeout >= (i_cfg.page_max >> 1)) ? i_cfg.page_max : {timeout[PAGE_W-2:0], 1'b1};
-    shrunk = ((timeout >> 1) <= i_cfg.page_min) ? i_cfg.page_min : (timeout >> 1);
-
-    idle_nxt    = (idle_r == '1) ? idle_r : idle_r + 1'b1;
-    used_nxt    = used_r;
-    timeout_nxt = timeout_r;
+    idle_nxt       = (idle_r == '1) ? idle_r : idle_r + 1'b1;
+    used_nxt       = used_r;
+    timeout_nxt    = timeout_r;
+    reopen_nxt     = reopen_r;
+    reopen_row_nxt = reopen_row_r;
     if (act) begin
-      idle_nxt = '0;
-      used_nxt = 1'b0;
+      idle_nxt   = '0;
+      used_nxt   = 1'b0;
+      reopen_nxt = 1'b0;
+      if (reopen_r && (i_row_cmd.cmd.row == reopen_row_r)) timeout_nxt = grown;
     end
     if (rd || wr) begin
       idle_nxt = '0;
       used_nxt = 1'b1;
       if (used_r) timeout_nxt = grown;
     end
+    if (auto_pre || (pre && open_r && expired_r)) begin
+      reopen_nxt     = 1'b1;
+      reopen_row_nxt = row_r;
+    end
     if (pre && open_r && !expired_r) begin
       timeout_nxt = shrunk;
+      reopen_nxt  = 1'b0;
     end
+    if (pre_cover || refab || refsb) reopen_nxt = 1'b0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -187,12 +207,20 @@ module epm_bank_state
       timeout_r <= '0;
       used_r    <= 1'b0;
       expired_r <= 1'b0;
+      reopen_r  <= 1'b0;
+      keep_r    <= 1'b0;
     end else begin
       idle_r    <= idle_nxt;
       timeout_r <= timeout_nxt;
       used_r    <= used_nxt;
       expired_r <= open_nxt && (idle_nxt >= timeout);
+      reopen_r  <= reopen_nxt;
+      keep_r    <= page_limit(timeout_nxt) > i_cfg.page_min;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    reopen_row_r <= reopen_row_nxt;
   end
 
   // ---- Readiness terms ----
@@ -204,6 +232,7 @@ module epm_bank_state
   assign o_pre_need     = epm_rem_need(open_r ? pre_rem_r : act_rem_r);
   assign o_col_need     = epm_rem_need(col_rem_r);
   assign o_page_expired = expired_r;
+  assign o_page_keep    = keep_r;
 
   // ---- Assertions ----
 `ifndef SYNTHESIS

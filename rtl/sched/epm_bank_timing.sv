@@ -60,6 +60,7 @@ module epm_bank_timing
   epm_need_t             bank_pre_need[BANKS];
   epm_need_t             bank_col_need[BANKS];
   logic                  bank_expired [BANKS];
+  logic                  bank_keep    [BANKS];
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     epm_bank_state #(
@@ -76,7 +77,8 @@ module epm_bank_timing
         .o_act_need    (bank_act_need[b]),
         .o_pre_need    (bank_pre_need[b]),
         .o_col_need    (bank_col_need[b]),
-        .o_page_expired(bank_expired[b])
+        .o_page_expired(bank_expired[b]),
+        .o_page_keep   (bank_keep[b])
     );
   end
 
@@ -211,6 +213,7 @@ module epm_bank_timing
     assign bank_nxt[b].wr_ok = bank_open[b] && epm_need_fits(wr_need, 1'b1);
     assign bank_nxt[b].wr_slot = wr_need[1:0];
     assign bank_nxt[b].page_expired = bank_expired[b];
+    assign bank_nxt[b].page_keep = bank_keep[b];
   end
 
   // ---- Rank readiness ----

@@ -73,6 +73,7 @@ module epm_sched
   logic          [       N-1:0]                rd_hit;
   logic          [       N-1:0]                rd_lat;
   logic          [       N-1:0]                rd_aged;
+  logic          [       N-1:0]                rd_first;
   logic          [       N-1:0][BANK_ID_W-1:0] rd_bank_id;
   logic          [       N-1:0]                wr_valid;
   logic          [       N-1:0]                wr_hit;
@@ -80,12 +81,15 @@ module epm_sched
   logic          [       N-1:0]                wr_lat;
   /* verilator lint_on UNUSEDSIGNAL */
   logic          [       N-1:0]                wr_aged;
+  logic          [       N-1:0]                wr_first;
   logic          [       N-1:0][BANK_ID_W-1:0] wr_bank_id;
   epm_cand_t                                   rd_col_cand;
   epm_cand_t                                   rd_row_cand;
   epm_cand_t                                   wr_col_cand;
   epm_cand_t                                   wr_row_cand;
   logic          [   BANKS-1:0]                bank_hit_r;
+  logic          [   BANKS-1:0]                bank_miss_r;
+  logic          [   BANKS-1:0]                page_keep;
   logic          [   BANKS-1:0]                aged_hit_r;
   logic          [   BANKS-1:0]                lat_hit_r;
   logic          [   RANKS-1:0]                lat_rank_r;
@@ -171,10 +175,12 @@ module epm_sched
       .i_col_may_issue(!col_last),
       .i_drain        (1'b0),
       .i_lat_rank     ('0),
+      .i_keep         (page_keep),
       .o_valid        (rd_valid),
       .o_hit          (rd_hit),
       .o_lat          (rd_lat),
       .o_aged         (rd_aged),
+      .o_first        (rd_first),
       .o_bank_id      (rd_bank_id),
       .o_col_cand     (rd_col_cand),
       .o_row_cand     (rd_row_cand)
@@ -206,49 +212,66 @@ module epm_sched
       .i_col_may_issue(!col_last),
       .i_drain        (drain),
       .i_lat_rank     (write_hold),
+      .i_keep         (page_keep),
       .o_valid        (wr_valid),
       .o_hit          (wr_hit),
       .o_lat          (wr_lat),
       .o_aged         (wr_aged),
+      .o_first        (wr_first),
       .o_bank_id      (wr_bank_id),
       .o_col_cand     (wr_col_cand),
       .o_row_cand     (wr_row_cand)
   );
 
-  // ---- Pending row hits ----
+  // ---- Pending row hits and misses ----
   // A bank with a queued hit keeps its row against conflicts and the page
   // timer, and against misses of a lower rank. The vectors trail the
   // entries by a cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      bank_hit_r <= '0;
-      aged_hit_r <= '0;
-      lat_hit_r  <= '0;
-      lat_rank_r <= '0;
+      bank_hit_r  <= '0;
+      bank_miss_r <= '0;
+      aged_hit_r  <= '0;
+      lat_hit_r   <= '0;
+      lat_rank_r  <= '0;
     end else begin
       logic [BANKS-1:0] any;
+      logic [BANKS-1:0] miss_any;
       logic [BANKS-1:0] aged_any;
       logic [BANKS-1:0] lat_any;
       logic [RANKS-1:0] rank_any;
       any      = '0;
+      miss_any = '0;
       aged_any = '0;
       lat_any  = '0;
       rank_any = '0;
       for (int e = 0; e < N; e++) begin
         any = any | ((rd_valid[e] && rd_hit[e]) ? (BANKS'(1) << rd_bank_id[e]) : '0);
         any = any | ((wr_valid[e] && wr_hit[e]) ? (BANKS'(1) << wr_bank_id[e]) : '0);
-        if (rd_valid[e] && rd_hit[e] && (rd_lat[e] || rd_aged[e])) aged_any[rd_bank_id[e]] = 1'b1;
-        if (wr_valid[e] && wr_hit[e] && (wr_aged[e] || drain)) aged_any[wr_bank_id[e]] = 1'b1;
+        miss_any = miss_any | ((rd_valid[e] && !rd_hit[e]) ? (BANKS'(1) << rd_bank_id[e]) : '0);
+        miss_any = miss_any | ((wr_valid[e] && !wr_hit[e]) ? (BANKS'(1) << wr_bank_id[e]) : '0);
+        if (rd_valid[e] && rd_hit[e] && (rd_lat[e] || rd_first[e])) aged_any[rd_bank_id[e]] = 1'b1;
+        if (wr_valid[e] && wr_hit[e] && wr_first[e] && !i_wr_blocked[e]) begin
+          aged_any[wr_bank_id[e]] = 1'b1;
+        end
         if (rd_valid[e] && rd_hit[e] && rd_lat[e]) begin
           lat_any[rd_bank_id[e]] = 1'b1;
           rank_any[rd_bank_id[e][BANK_ID_W-1]] = 1'b1;
         end
       end
-      bank_hit_r <= any;
-      aged_hit_r <= aged_any;
-      lat_hit_r  <= lat_any;
-      lat_rank_r <= rank_any;
+      bank_hit_r  <= any;
+      bank_miss_r <= miss_any;
+      aged_hit_r  <= aged_any;
+      lat_hit_r   <= lat_any;
+      lat_rank_r  <= rank_any;
     end
+  end
+
+  // ---- Page keep ----
+  // A lone column command leaves its row open when the bank's timeout is
+  // above PAGE_MIN and no queued request misses the row.
+  for (genvar b = 0; b < BANKS; b++) begin : g_keep
+    assign page_keep[b] = i_bank[b].page_keep && !bank_miss_r[b];
   end
 
   // ---- Write hold ----
@@ -328,7 +351,8 @@ module epm_sched
   end
 
   // ---- Auto-precharge ----
-  // A column command closes its row unless another queued entry hits it.
+  // A column command closes its row unless another queued entry hits it or
+  // its bank keeps the row for the next request.
   logic rd_col_shared;
   logic wr_col_shared;
 
@@ -337,8 +361,8 @@ module epm_sched
     logic [BANK_ID_W-1:0] wr_target;
     rd_target     = {rd_col_cand.cmd.rank, rd_col_cand.cmd.bg, rd_col_cand.cmd.bank};
     wr_target     = {wr_col_cand.cmd.rank, wr_col_cand.cmd.bg, wr_col_cand.cmd.bank};
-    rd_col_shared = 1'b0;
-    wr_col_shared = 1'b0;
+    rd_col_shared = rd_col_cand.keep;
+    wr_col_shared = wr_col_cand.keep;
     for (int e = 0; e < N; e++) begin
       if (rd_valid[e] && rd_hit[e] && (rd_bank_id[e] == rd_target) &&
           (rd_col_cand.index != ENTRY_W'(e))) begin

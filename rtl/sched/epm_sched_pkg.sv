@@ -65,6 +65,7 @@ package epm_sched_pkg;
     epm_entry_t   index;
     logic         lat;
     logic         aged;
+    logic         keep;
   } epm_cand_t;
 
   // Readiness bits of one bank as the queue entries see them. Every bit

@@ -38,12 +38,14 @@ module epm_sched_queue
     input logic                         i_col_may_issue,
     input logic                         i_drain,
     input logic          [    RANKS-1:0] i_lat_rank,
+    input logic          [    BANKS-1:0] i_keep,
 
     // Entry view for the scheduler
     output logic [PART_ENTRIES-1:0]                o_valid,
     output logic [PART_ENTRIES-1:0]                o_hit,
     output logic [PART_ENTRIES-1:0]                o_lat,
     output logic [PART_ENTRIES-1:0]                o_aged,
+    output logic [PART_ENTRIES-1:0]                o_first,
     output logic [PART_ENTRIES-1:0][BANK_ID_W-1:0] o_bank_id,
 
     // First-stage picks, registered
@@ -131,6 +133,7 @@ module epm_sched_queue
   logic [N-1:0] pre_aged_r;
   logic [N-1:0] pre_lat_r;
   logic [N-1:0] aged_r;
+  logic [N-1:0] first_r;
   logic [11:0]  stamp_r   [N];
 
   always_ff @(posedge i_clk) begin
@@ -142,24 +145,32 @@ module epm_sched_queue
       pre_aged_r <= '0;
       pre_lat_r  <= '0;
       aged_r     <= '0;
+      first_r    <= '0;
     end else begin
       for (int e = 0; e < N; e++) begin
         epm_bank_view_t view;
         logic           hit;
         logic           lat;
         logic           aged;
+        logic           first;
         logic           claimed;
         view    = alloc_onehot[e] ? i_alloc_view : i_view[entry_r[e].bank_id];
         hit     = alloc_onehot[e] ? i_alloc_hit : track_now[e];
         lat     = alloc_onehot[e] ? alloc_entry.lat : entry_r[e].lat;
         aged    = (alloc_onehot[e] ? (i_age_cap == '0) : aged_r[e]) || (IS_WRITE && i_drain);
-        claimed = (view.lat_claim && !lat) || (view.aged_claim && !lat && !aged);
+        // A hit that ages while its bank is claimed waits for the claim to
+        // end, so that a stream of aging hits cannot hold an older claim off.
+        // It does not reopen its row after the claim's precharge either, or
+        // the two would take turns on the bank.
+        first   = aged && ((first_r[e] && !alloc_onehot[e]) || !view.aged_claim || !hit);
+        claimed = (view.lat_claim && !lat) || (view.aged_claim && !lat && !first);
         col_rdy_r[e]  <= valid_nxt[e] && hit && (IS_WRITE ? view.wr_ok : view.rd_ok) && !claimed;
-        act_rdy_r[e]  <= valid_nxt[e] && view.act_ok;
+        act_rdy_r[e]  <= valid_nxt[e] && view.act_ok && (lat || !aged || first || !view.aged_claim);
         pre_rdy_r[e]  <= valid_nxt[e] && view.pre_ok && !hit;
         pre_free_r[e] <= view.pre_free;
         pre_aged_r[e] <= view.pre_aged;
         pre_lat_r[e]  <= view.pre_lat;
+        first_r[e]    <= valid_nxt[e] && first;
         aged_r[e]     <= alloc_onehot[e] ? (i_age_cap == '0) :
             (valid_nxt[e] && (aged_r[e] || ((i_now - stamp_r[e]) >= i_age_cap)));
       end
@@ -181,6 +192,7 @@ module epm_sched_queue
   assign o_valid = valid_r;
   assign o_hit   = track_r;
   assign o_aged  = aged_r;
+  assign o_first = first_r;
 
   // ---- Pick masks ----
   // A scheduled refresh holds back bandwidth-class ACTs and every write to
@@ -337,6 +349,7 @@ module epm_sched_queue
     col_nxt.cmd.col  = col_entry.col;
     col_nxt.lat      = col_entry.lat;
     col_nxt.aged     = col_aged;
+    col_nxt.keep     = i_keep[col_entry.bank_id];
 
     row_nxt          = '0;
     row_nxt.valid    = row_found;

@@ -263,6 +263,29 @@ module tb_epm_sched;
   int          steer_held;
   int          steer_cycles;
 
+  // Page model: each bank's open row and timeout T, kept from the commands
+  // as the specification gives them, with the history of T by cycle
+  typedef struct {
+    longint at;
+    int     raw;
+  } page_step_t;
+
+  bit          page_open      [BANKS];
+  int          page_row       [BANKS];
+  int          page_raw       [BANKS];
+  bit          page_used      [BANKS];
+  longint      page_last      [BANKS];
+  bit          page_reopen    [BANKS];
+  int          page_reopen_row[BANKS];
+  page_step_t  page_steps     [BANKS] [$];
+  bit          page_exact;
+  int          page_checked;
+  int          page_kept;
+  int          page_timer;
+  int          page_timer_exact;
+  int          page_halved;
+  int          page_grown;
+
   // Column rate measurement
   longint      rate_cols;
   longint      rate_writes;
@@ -589,6 +612,194 @@ module tb_epm_sched;
   endfunction
 
   // ==========================================================================
+  // Page model
+  // ==========================================================================
+
+  function automatic int bank_index(input epm_phy_cmd_t cmd);
+    return int'({cmd.rank, cmd.bg, cmd.bank});
+  endfunction
+
+  function automatic int page_limit(input int raw);
+    if (!sched_cfg.page_adaptive) return int'(sched_cfg.page_max);
+    if (raw < int'(sched_cfg.page_min)) return int'(sched_cfg.page_min);
+    if (raw > int'(sched_cfg.page_max)) return int'(sched_cfg.page_max);
+    return raw;
+  endfunction
+
+  function automatic void page_set(input int b, input int raw);
+    page_step_t step;
+    page_raw[b] = raw;
+    step.at     = cycle;
+    step.raw    = raw;
+    page_steps[b].push_back(step);
+    while (page_steps[b].size() > 1 && page_steps[b][1].at + 8 < cycle) begin
+      void'(page_steps[b].pop_front());
+    end
+  endfunction
+
+  function automatic void page_grow(input int b);
+    int timeout;
+    timeout = page_limit(page_raw[b]);
+    page_set(b, (timeout >= int'(sched_cfg.page_max) / 2) ? int'(sched_cfg.page_max) :
+             2 * timeout + 1);
+    page_grown++;
+  endfunction
+
+  function automatic void page_halve(input int b);
+    int timeout;
+    timeout = page_limit(page_raw[b]);
+    page_set(b, (timeout / 2 <= int'(sched_cfg.page_min)) ? int'(sched_cfg.page_min) :
+             timeout / 2);
+    page_halved++;
+  endfunction
+
+  // T as the commands issued up to a cycle left it
+  function automatic int page_at(input int b, input longint at);
+    int raw;
+    raw = 0;
+    foreach (page_steps[b][index]) if (page_steps[b][index].at <= at) raw = page_steps[b][index].raw;
+    return page_limit(raw);
+  endfunction
+
+  function automatic bit bank_busy(input int b);
+    for (int e = 0; e < N; e++) begin
+      if (rd_entry[e].queued && int'({rd_entry[e].dram.rank, rd_entry[e].dram.bg,
+                                      rd_entry[e].dram.bank}) == b) begin
+        return 1'b1;
+      end
+      if (wr_entry[e].queued && int'({wr_entry[e].dram.rank, wr_entry[e].dram.bg,
+                                      wr_entry[e].dram.bank}) == b) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit page_queued(input int b, input int row, input bit same_row,
+                                     input longint entered_by, input int skip_index,
+                                     input bit skip_write);
+    epm_dram_addr_t dram;
+    for (int e = 0; e < N; e++) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        entry_t entry;
+        entry = kind ? wr_entry[e] : rd_entry[e];
+        if (!entry.queued || entry.alloc_cycle > entered_by) continue;
+        if (e == skip_index && kind == int'(skip_write)) continue;
+        dram = entry.dram;
+        if (int'({dram.rank, dram.bg, dram.bank}) != b) continue;
+        if ((int'(dram.row) == row) == same_row) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // The auto-precharge bit of every RD and WR follows the row rule of the
+  // specification, and T moves as its table gives.
+  function automatic void page_column();
+    int b;
+    int row;
+    bit shared;
+    bit missed;
+    bit keep;
+    if (!col_cmd.valid) return;
+    b      = bank_index(col_cmd.cmd);
+    row    = int'(col_cmd.cmd.row);
+    shared = page_queued(b, row, 1'b1, cycle - 1, int'(col_cmd.index), col_cmd.is_write);
+    missed = page_queued(b, row, 1'b0, cycle - 3, -1, 1'b0);
+    keep   = shared || (page_at(b, cycle - 4) > int'(sched_cfg.page_min) && !missed);
+    if (col_cmd.cmd.ap == keep) begin
+      fail($sformatf(
+           "%s to %s %s auto-precharge: queued hit %0d, queued miss %0d, T %0d, PAGE_MIN %0d",
+           col_cmd.cmd.cmd.name(),
+           addr_text(
+               cmd_addr(col_cmd.cmd)
+           ),
+           col_cmd.cmd.ap ? "with" : "without",
+           shared,
+           missed,
+           page_at(
+               b, cycle - 4
+           ),
+           sched_cfg.page_min
+           ));
+    end
+    page_checked++;
+    if (!col_cmd.cmd.ap && !shared) page_kept++;
+    if (page_used[b]) page_grow(b);
+    page_used[b] = 1'b1;
+    page_last[b] = cycle;
+    if (col_cmd.cmd.ap) begin
+      page_open[b]       = 1'b0;
+      page_reopen[b]     = 1'b1;
+      page_reopen_row[b] = row;
+    end
+  endfunction
+
+  function automatic void page_close(input int b);
+    page_open[b]   = 1'b0;
+    page_reopen[b] = 1'b0;
+  endfunction
+
+  function automatic void page_row_cmd();
+    int b;
+    int timeout;
+    if (!row_cmd.valid) return;
+    b = bank_index(row_cmd.cmd);
+    case (row_cmd.cmd.cmd)
+      CMD_ACT: begin
+        if (page_reopen[b] && page_reopen_row[b] == int'(row_cmd.cmd.row)) page_grow(b);
+        page_reopen[b] = 1'b0;
+        page_used[b]   = 1'b0;
+        page_last[b]   = cycle;
+        page_open[b]   = 1'b1;
+        page_row[b]    = int'(row_cmd.cmd.row);
+      end
+      CMD_PRE: begin
+        timeout = page_limit(page_raw[b]);
+        if (page_open[b] && cycle - page_last[b] <= longint'(timeout)) begin
+          page_halve(b);
+          page_reopen[b] = 1'b0;
+        end else if (page_open[b]) begin
+          page_reopen[b]     = 1'b1;
+          page_reopen_row[b] = page_row[b];
+          page_timer++;
+          // With lone requests nothing else takes the row slot, so the timer's
+          // PRE comes exactly T + 5 cycles after the bank's last command.
+          if (page_exact && !bank_busy(b)) begin
+            if (cycle - page_last[b] != longint'(timeout) + 5) begin
+              fail($sformatf("page timer PRE %0d cycles after the last command, T %0d",
+                             cycle - page_last[b], timeout));
+            end
+            page_timer_exact++;
+          end
+        end
+        page_open[b] = 1'b0;
+      end
+      CMD_PREAB, CMD_REFAB: begin
+        for (int i = 0; i < BANKS / RANKS; i++) page_close(int'(row_cmd.cmd.rank) * BANKS / RANKS + i);
+      end
+      CMD_PRESB, CMD_REFSB: begin
+        for (int g = 0; g < BANK_GROUPS; g++) begin
+          page_close(int'({row_cmd.cmd.rank, BG_W'(g), row_cmd.cmd.bank}));
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // A row that no request hits must be closed by the timer in time
+  function automatic void page_late();
+    if (!page_exact) return;
+    for (int b = 0; b < BANKS; b++) begin
+      if (page_open[b] && !bank_busy(b) &&
+          cycle - page_last[b] > longint'(page_limit(page_raw[b])) + 5) begin
+        fail($sformatf("bank %0d still open %0d cycles after its last command, T %0d", b,
+                       cycle - page_last[b], page_limit(page_raw[b])));
+      end
+    end
+  endfunction
+
+  // ==========================================================================
   // PHY stand-in
   // ==========================================================================
 
@@ -834,6 +1045,9 @@ module tb_epm_sched;
       if (u_model.violations() != 0) fail("the DDR5 model flagged a violation");
       if (!$isunknown(col_cmd.valid) && !$isunknown(row_cmd.valid)) begin
         if (trace_lat) trace_add();
+        page_column();
+        page_row_cmd();
+        page_late();
         check_column();
         check_refresh();
         check_firmware();
@@ -1273,6 +1487,84 @@ module tb_epm_sched;
     if (worst + 1 - cap > age_bound()) fail("aged row miss over the specification's bound");
   endtask
 
+  // A row miss behind a row-hit stream of its own kind whose entries age
+  // too. The hits that age after the miss must stop at its claim, so its wait
+  // from aging to the column command stays within (A + 1) * T_AGE, where A
+  // counts the requests that aged before it and were still queued.
+  task automatic aged_stream(input string name, input bit is_write);
+    int     cap;
+    int     bound;
+    int     worst_margin;
+    int     older;
+    int     waits[$];
+    longint aged_at;
+    probe_t probe;
+    drain_traffic();
+    repeat (100) @(posedge clk);
+    cap = 24;
+    sched_cfg.rd_age_cap <= is_write ? 12'hFFF : 12'(cap);
+    sched_cfg.wr_age_cap <= is_write ? 12'(cap) : 12'hFFF;
+    stream_mode     = 1'b1;
+    stream_bg       = 0;
+    stream_groups   = 1;
+    stream_depth    = 16;
+    p_alloc         = 100;
+    p_write         = is_write ? 100 : 0;
+    p_lat           = 0;
+    free_min        = 2;
+    free_max        = 4;
+    probe_drain     = 1'b0;
+    worst_margin    = 1 << 30;
+    probe_samples.delete();
+    repeat (300) @(posedge clk);
+    for (int k = 0; k < 8; k++) begin
+      int index;
+      probe.dram     = '0;
+      probe.dram.row = ROW_W'(17'h1400 + k);
+      probe.dram.col = COL_W'(k);
+      probe.is_write = is_write;
+      probes.push_back(probe);
+      while (probes.size() != 0) @(posedge clk);
+      @(posedge clk);
+      index = -1;
+      for (int e = 0; e < N; e++) begin
+        entry_t entry;
+        entry = is_write ? wr_entry[e] : rd_entry[e];
+        if (entry.queued && entry.probe) index = e;
+      end
+      if (index < 0) fail("aged-stream probe not queued");
+      aged_at = (is_write ? wr_entry[index].alloc_cycle : rd_entry[index].alloc_cycle) + cap;
+      while (cycle < aged_at) @(posedge clk);
+      older = 0;
+      for (int e = 0; e < N; e++) begin
+        if (!is_write && rd_entry[e].queued && !rd_entry[e].probe &&
+            rd_entry[e].alloc_cycle + cap < aged_at) begin
+          older++;
+        end
+        if (is_write && wr_entry[e].queued && !wr_entry[e].probe &&
+            wr_entry[e].alloc_cycle + cap < aged_at) begin
+          older++;
+        end
+      end
+      while (probe_samples.size() <= k) @(posedge clk);
+      waits.push_back(int'(probe_samples[k]) + 1 - cap);
+      bound = (older + 1) * age_bound();
+      if (bound - waits[k] < worst_margin) worst_margin = bound - waits[k];
+      $display("aged stream, %s: probe %0d waited %0d cycles after aging, %0d aged before it, bound %0d",
+               name, k, waits[k], older, bound);
+      if (waits[k] > bound) fail("aged miss behind aging hits over the specification's bound");
+      repeat (int'($urandom_range(40, 10))) @(posedge clk);
+    end
+    stream_mode = 1'b0;
+    drain_traffic();
+    free_min = 8;
+    free_max = 60;
+    @(posedge clk);
+    sched_cfg.rd_age_cap <= RST_RD_AGE_CAP;
+    sched_cfg.wr_age_cap <= RST_WR_AGE_CAP;
+    if (probe_drain) fail("a write drain ran while an aged-stream probe waited");
+  endtask
+
   // Latency-class reads to a closed bank of a rank whose open rows take a
   // stream of writes. Writes stop on the rank from the read's ACT, so the RD
   // follows the ACT after tRCD and not after a write-to-read turnaround.
@@ -1316,6 +1608,89 @@ module tb_epm_sched;
              hold_gaps.size(), worst, bound, hold_writes);
     if (hold_writes != 0) fail("writes issued on the rank between a latency-class ACT and its RD");
     if (worst > bound) fail("latency-class RD later than tRCD after its ACT beside a write stream");
+  endtask
+
+  // Lone requests to one bank, each sent a gap after the previous one
+  // issued. With rows alternating every request, each one misses.
+  task automatic page_stream(input int count, input int gap, input bit alternate,
+                             input bit is_write, output int acts);
+    probe_t probe;
+    int     act_before;
+    act_before = count_act;
+    probe_samples.delete();
+    for (int k = 0; k < count; k++) begin
+      probe.dram      = '0;
+      probe.dram.bg   = BG_W'(2);
+      probe.dram.bank = BANK_W'(1);
+      probe.dram.row  = ROW_W'((alternate && k % 2 == 1) ? 17'h2A1 : 17'h2A0);
+      probe.dram.col  = COL_W'(k);
+      probe.is_write  = is_write;
+      probes.push_back(probe);
+      while (probe_samples.size() <= k) @(posedge clk);
+      repeat (gap) @(posedge clk);
+    end
+    repeat (300) @(posedge clk);
+    acts = count_act - act_before;
+  endtask
+
+  task automatic page_config(input bit adaptive, input int page_min, input int page_max);
+    @(posedge clk);
+    sched_cfg.page_adaptive <= adaptive;
+    sched_cfg.page_min      <= 8'(page_min);
+    sched_cfg.page_max      <= 8'(page_max);
+    repeat (4) @(posedge clk);
+  endtask
+
+  // Serial row-hit streams must learn to keep their row, rows that each
+  // request misses must go back to auto-precharge, and with ADAPTIVE at 0
+  // PAGE_MAX decides alone. The page model checks every RD, WR and timer PRE.
+  task automatic page_policy();
+    int acts;
+    int kept_before;
+    int timer_before;
+    drain_traffic();
+    set_refresh(1'b0, 1'b1);
+    repeat (200) @(posedge clk);
+    page_config(1'b1, 8, 64);
+    page_exact = 1'b1;
+
+    kept_before  = page_kept;
+    timer_before = page_timer_exact;
+    page_stream(24, 30, 1'b0, 1'b0, acts);
+    $display("page, serial reads to one row: %0d ACT for 24 reads, %0d kept open, %0d timer PRE",
+             acts, page_kept - kept_before, page_timer_exact - timer_before);
+    if (acts > 4) fail("a serial read stream to one row did not learn to keep it open");
+    if (page_timer_exact == timer_before) fail("the page timer never closed a kept row");
+
+    page_stream(16, 30, 1'b0, 1'b1, acts);
+    $display("page, serial writes to one row: %0d ACT for 16 writes", acts);
+    if (acts > 2) fail("a serial write stream to a kept row lost it");
+
+    kept_before = page_kept;
+    page_stream(16, 8, 1'b1, 1'b0, acts);
+    $display("page, reads to alternating rows: %0d ACT for 16 reads, %0d kept open, T now %0d",
+             acts, page_kept - kept_before, page_limit(page_raw[int'({1'b0, BG_W'(2), BANK_W'(1)})]));
+    if (page_limit(page_raw[int'({1'b0, BG_W'(2), BANK_W'(1)})]) != 8) begin
+      fail("misses did not bring T down to PAGE_MIN");
+    end
+
+    page_config(1'b0, 8, 24);
+    kept_before  = page_kept;
+    timer_before = page_timer_exact;
+    page_stream(8, 60, 1'b1, 1'b0, acts);
+    $display("page, ADAPTIVE 0 and PAGE_MAX 24: %0d kept open, %0d timer PRE",
+             page_kept - kept_before, page_timer_exact - timer_before);
+    if (page_kept == kept_before) fail("ADAPTIVE 0 with PAGE_MAX above PAGE_MIN kept no row open");
+
+    page_config(1'b0, 16, 16);
+    kept_before = page_kept;
+    page_stream(8, 30, 1'b0, 1'b0, acts);
+    $display("page, ADAPTIVE 0 and PAGE_MAX equal to PAGE_MIN: %0d kept open, %0d ACT", page_kept -
+             kept_before, acts);
+    if (page_kept != kept_before) fail("a lone request kept its row with PAGE_MAX at PAGE_MIN");
+
+    page_exact = 1'b0;
+    page_config(1'b1, int'(RST_PAGE_MIN), int'(RST_PAGE_MAX));
   endtask
 
   // Idle wait of a latency-class read to a closed bank, allocate to RD
@@ -1465,6 +1840,21 @@ module tb_epm_sched;
       rd_beat[beat] = 1'b0;
     end
     for (int r = 0; r < RANKS; r++) for (int i = 0; i < BANKS_PER_BG; i++) debt[r][i] = 0;
+    for (int b = 0; b < BANKS; b++) begin
+      page_open[b]   = 1'b0;
+      page_row[b]    = 0;
+      page_raw[b]    = 0;
+      page_used[b]   = 1'b0;
+      page_last[b]   = 0;
+      page_reopen[b] = 1'b0;
+    end
+    page_exact       = 1'b0;
+    page_checked     = 0;
+    page_kept        = 0;
+    page_timer       = 0;
+    page_timer_exact = 0;
+    page_halved      = 0;
+    page_grown       = 0;
 
     timing                  = ref_timing();
     refresh_cfg             = ref_refresh(1'b1);
@@ -1523,9 +1913,14 @@ module tb_epm_sched;
       $finish;
     end
 
+    // Page policy and timer
+    page_policy();
+
     // Age caps and the write hold around latency-class reads
     age_cap("read behind write hits", 1'b0);
     age_cap("write behind read hits", 1'b1);
+    aged_stream("reads", 1'b0);
+    aged_stream("writes", 1'b1);
     lat_write_hold();
 
     // Column rate on row hits
@@ -1596,6 +1991,8 @@ module tb_epm_sched;
              seen_forward);
     $display("worst wait: %0d cycles for a latency-class read, %0d for other entries", worst_lat,
              worst_other);
+    $display("page: %0d RD and WR checked, %0d lone ones kept their row, %0d timer PRE, T grew %0d and halved %0d times",
+             page_checked, page_kept, page_timer, page_grown, page_halved);
     if (seen_drain == 0) fail("write drain never entered");
     if (seen_cancel == 0) fail("no refresh request was withdrawn");
     if (seen_hot == 0) fail("temperature flag never changed");
