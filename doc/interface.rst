@@ -1123,15 +1123,15 @@ when that is not above it.
    ==========  ==============================================================
    Grows       RD or WR after the first column command since the ACT of its
                row
-   Grows       ACT to the row that the bank's last auto-precharge or timer
-               precharge closed
+   Grows       ACT to the row that the bank's previous close shut, when that
+               close was an auto-precharge or a timer precharge
    Halves      PRE issued at most ``T`` core cycles after the bank's last
                ACT, RD or WR
    ==========  ==============================================================
 
 Other commands leave ``T`` unchanged. A PRE issued more than ``T`` cycles after
 the bank's last ACT, RD or WR counts as a timer precharge, whatever its source.
-A PREab or PREsb clears the bank's record of the row it closed, so the next ACT
-does not grow ``T``. The page timer's PRE issues ``T + 5`` core cycles after the
+After any other close (a PRE within ``T``, a PREab or a PREsb) the next ACT does
+not grow ``T``. The page timer's PRE issues ``T + 5`` core cycles after the
 bank's last ACT, RD or WR, unless a row command of a higher rank takes that
 cycle, in which case it follows in a later cycle.

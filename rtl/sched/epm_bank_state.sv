@@ -198,7 +198,7 @@ module epm_bank_state
       timeout_nxt = shrunk;
       reopen_nxt  = 1'b0;
     end
-    if (pre_cover || refab || refsb) reopen_nxt = 1'b0;
+    if (closing && !pre) reopen_nxt = 1'b0;
   end
 
   always_ff @(posedge i_clk) begin

@@ -735,9 +735,10 @@ module tb_epm_sched;
     end
   endfunction
 
+  // A PREab or PREsb forgets the row of a bank it closes
   function automatic void page_close(input int b);
-    page_open[b]   = 1'b0;
-    page_reopen[b] = 1'b0;
+    if (page_open[b]) page_reopen[b] = 1'b0;
+    page_open[b] = 1'b0;
   endfunction
 
   function automatic void page_row_cmd();
@@ -775,10 +776,10 @@ module tb_epm_sched;
         end
         page_open[b] = 1'b0;
       end
-      CMD_PREAB, CMD_REFAB: begin
+      CMD_PREAB: begin
         for (int i = 0; i < BANKS / RANKS; i++) page_close(int'(row_cmd.cmd.rank) * BANKS / RANKS + i);
       end
-      CMD_PRESB, CMD_REFSB: begin
+      CMD_PRESB: begin
         for (int g = 0; g < BANK_GROUPS; g++) begin
           page_close(int'({row_cmd.cmd.rank, BG_W'(g), row_cmd.cmd.bank}));
         end
