@@ -1133,5 +1133,6 @@ Other commands leave ``T`` unchanged. A PRE issued more than ``T`` cycles after
 the bank's last ACT, RD or WR counts as a timer precharge, whatever its source.
 After any other close (a PRE within ``T``, a PREab or a PREsb) the next ACT does
 not grow ``T``. The page timer's PRE issues ``T + 5`` core cycles after the
-bank's last ACT, RD or WR, unless a row command of a higher rank takes that
-cycle, in which case it follows in a later cycle.
+bank's last ACT, RD or WR when the subchannel issues no other command in that
+cycle. A row command of a higher rank, or a column command whose slots it would
+overlap, delays it to a later cycle.
