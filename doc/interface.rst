@@ -1134,5 +1134,4 @@ the bank's last ACT, RD or WR counts as a timer precharge, whatever its source.
 After any other close (a PRE within ``T``, a PREab or a PREsb) the next ACT does
 not grow ``T``. The page timer's PRE issues ``T + 5`` core cycles after the
 bank's last ACT, RD or WR when the subchannel issues no other command in that
-cycle. A row command of a higher rank, or a column command whose slots it would
-overlap, delays it to a later cycle.
+cycle. Otherwise it can issue in a later cycle.
