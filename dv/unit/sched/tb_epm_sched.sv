@@ -1683,6 +1683,22 @@ module tb_epm_sched;
              page_kept - kept_before, page_timer_exact - timer_before);
     if (page_kept == kept_before) fail("ADAPTIVE 0 with PAGE_MAX above PAGE_MIN kept no row open");
 
+    page_config(1'b0, 8, 100);
+    for (int k = 0; k < 6; k++) begin
+      probe_t probe;
+      probe.dram      = '0;
+      probe.dram.bg   = BG_W'(2);
+      probe.dram.bank = BANK_W'(1);
+      probe.is_write  = 1'b0;
+      probe.dram.row  = ROW_W'(17'h2A0 + 2 * k);
+      probe.dram.col  = COL_W'(k);
+      probes.push_back(probe);
+      probe.dram.row  = ROW_W'(17'h2A1 + 2 * k);
+      probes.push_back(probe);
+      repeat (250) @(posedge clk);
+    end
+    $display("page, pairs with PAGE_MAX 100: %0d timer PRE checked", page_timer_exact);
+
     page_config(1'b0, 16, 16);
     kept_before = page_kept;
     page_stream(8, 30, 1'b0, 1'b0, acts);
