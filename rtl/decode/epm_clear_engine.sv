@@ -53,7 +53,14 @@ module epm_clear_engine
   localparam int INFLIGHT_W = $clog2(CLEAR_INFLIGHT + 1);
   localparam int WRITE_W = $bits(epm_clear_write_t);
   localparam logic [WALK_W-1:0] WALK_END = WALK_W'(CLEAR_REGIONS);
-  localparam logic [REGION_LINE_W-1:0] LAST_LINE = REGION_LINE_W'(LINES_PER_REGION - 1);
+  localparam logic [REGION_LINE_W-1:0] LAST_COUNT = REGION_LINE_W'(LINES_PER_REGION - 1);
+  localparam logic [PASS_W-1:0] LAST_PASS = '1;
+  localparam logic [STEP_W-1:0] LAST_STEP = '1;
+
+  // Demanded regions cleared together. Four in different bank groups keep
+  // the zero writes at one a cycle.
+  localparam int DEMAND_WALKS = 4;
+  localparam int DEMAND_W = $clog2(DEMAND_WALKS);
 
   // ---- Slot registers ----
   epm_slot_state_e [CLEAR_SLOTS-1:0]                 slot_state_r;
@@ -62,8 +69,6 @@ module epm_clear_engine
   logic            [CLEAR_SLOTS-1:0][    WALK_W-1:0] next_region_r;
   logic            [CLEAR_SLOTS-1:0][    WALK_W-1:0] cleared_r;
   logic            [CLEAR_SLOTS-1:0][INFLIGHT_W-1:0] inflight_r;
-  logic            [CLEAR_SLOTS-1:0]                 recent_valid_r;
-  logic            [CLEAR_SLOTS-1:0][  REGION_W-1:0] recent_region_r;
 
   logic            [CLEAR_SLOTS-1:0]                 slot_active;
   logic            [CLEAR_SLOTS-1:0]                 slot_start;
@@ -123,7 +128,8 @@ module epm_clear_engine
   // ---- Demand intake ----
   // A demand stays raised until it is answered, so only a new extent and
   // region, or a rise after a gap, is taken. It is resolved in the cycle it
-  // arrives, and one that must wait for the demand walk is held in pend_r.
+  // arrives, and one that finds every demand walk busy is held in pend_r until
+  // a walk is free or the next demand replaces it.
   epm_region_evt_t demand_seen_r;
   epm_region_evt_t pend_r;
   epm_region_evt_t reply_r;
@@ -135,34 +141,43 @@ module epm_clear_engine
   assign current = demand_new ? i_demand : pend_r;
 
   // ---- Demand resolution ----
-  epm_clear_cursor_t                   background_r;
-  epm_clear_cursor_t                   demanded_r;
-  logic              [CLEAR_SLOTS-1:0] pend_match;
-  logic              [CLEAR_SLOTS-1:0] unused_pend_grant;
-  epm_slot_t                           pend_slot;
-  logic                                pend_in_slot;
-  logic                                pend_cleared;
-  logic                                pend_outside;
-  logic                                pend_walked;
-  logic                                pend_in_background;
-  logic                                pend_in_demanded;
-  logic                                pend_recent;
-  logic                                pend_reply;
-  logic                                reply_go;
-  logic                                mark_background;
-  logic                                demanded_start;
-  logic                                pend_wait;
-  logic                                done_busy;
+  epm_clear_group_t                                         background_r;
+  epm_clear_cursor_t [ DEMAND_WALKS-1:0]                    demanded_r;
+  logic              [ DEMAND_WALKS-1:0]                    settling_r;
+  logic              [ DEMAND_WALKS-1:0]                    demand_busy;
+  logic              [ DEMAND_WALKS-1:0]                    demand_held;
+  logic              [ DEMAND_WALKS-1:0]                    demand_same;
+  logic              [ DEMAND_WALKS-1:0]                    unused_free_grant;
+  logic              [     DEMAND_W-1:0]                    free_walk;
+  logic                                                     free_valid;
+  logic              [  CLEAR_SLOTS-1:0]                    pend_match;
+  logic              [  CLEAR_SLOTS-1:0]                    unused_pend_grant;
+  epm_slot_t                                                pend_slot;
+  logic                                                     pend_in_slot;
+  logic                                                     pend_cleared;
+  logic                                                     pend_outside;
+  logic                                                     pend_walked;
+  logic                                                     pend_in_group;
+  logic                                                     pend_in_demanded;
+  logic                                                     pend_reply;
+  logic              [      GROUP_W-1:0]                    pend_member;
+  logic              [REGION_LINE_W-1:0]                    resume_count;
+  logic                                                     reply_go;
+  logic                                                     demanded_start;
+  logic                                                     pend_wait;
+  logic                                                     done_busy;
 
   // ---- Map reads ----
   // Every slot reads its own map before the slot is chosen, so no read
   // indexes all four maps at once.
-  logic              [CLEAR_SLOTS-1:0] pend_bit;
-  logic              [CLEAR_SLOTS-1:0] walk_bit;
+  logic              [  CLEAR_SLOTS-1:0]                    pend_bit;
+  logic              [  CLEAR_SLOTS-1:0][GROUP_REGIONS-1:0] group_bits;
 
   for (genvar slot = 0; slot < CLEAR_SLOTS; slot++) begin : g_map_read
     assign pend_bit[slot] = map_r[slot][current.region];
-    assign walk_bit[slot] = map_r[slot][next_region_r[slot][REGION_W-1:0]];
+    assign group_bits[slot] = map_r[slot][{
+      next_region_r[slot][REGION_W-1:GROUP_W], GROUP_W'(0)
+    }+:GROUP_REGIONS];
   end
 
   for (genvar slot = 0; slot < CLEAR_SLOTS; slot++) begin : g_pend_match
@@ -181,33 +196,61 @@ module epm_clear_engine
   // Active slots clear distinct extents, so at most one slot matches and each
   // test is an OR over the slots rather than a read through pend_slot.
   logic [CLEAR_SLOTS-1:0] slot_walked;
-  logic [CLEAR_SLOTS-1:0] slot_recent;
 
   for (genvar slot = 0; slot < CLEAR_SLOTS; slot++) begin : g_pend_tests
     assign slot_walked[slot] = ({1'b0, current.region} < next_region_r[slot]);
-    assign slot_recent[slot] = recent_valid_r[slot] && (recent_region_r[slot] == current.region);
   end
 
+  assign pend_member = current.region[GROUP_W-1:0];
   assign pend_cleared = |(pend_match & pend_bit);
   assign pend_outside = ({1'b0, current.region} >= WALK_END);
   assign pend_walked = |(pend_match & slot_walked);
-  assign pend_in_background = background_r.busy && pend_match[background_r.slot] &&
-      (background_r.region == current.region);
-  assign pend_in_demanded   = demanded_r.busy && pend_match[demanded_r.slot] &&
-      (demanded_r.region == current.region);
-  assign pend_recent = |(pend_match & slot_recent);
+  assign pend_in_group = background_r.busy && pend_match[background_r.slot] &&
+      (current.region[REGION_W-1:GROUP_W] == background_r.group) &&
+      background_r.mask[pend_member];
+
+  // A demand walk holds its region until the last write has been admitted
+  for (genvar walk = 0; walk < DEMAND_WALKS; walk++) begin : g_demand_tests
+    assign demand_busy[walk] = demanded_r[walk].busy;
+    assign demand_held[walk] = demanded_r[walk].busy || settling_r[walk];
+    assign demand_same[walk] = demand_held[walk] && pend_match[demanded_r[walk].slot] &&
+        (demanded_r[walk].region == current.region);
+  end
+
+  assign pend_in_demanded = |demand_same;
+
+  epm_pick_first #(
+      .N(DEMAND_WALKS)
+  ) u_pick_free (
+      .i_req  (~demand_held),
+      .o_grant(unused_free_grant),
+      .o_index(free_walk),
+      .o_valid(free_valid)
+  );
+
   assign pend_reply = !pend_in_slot || pend_cleared || pend_outside;
 
+  // A region of the group being walked is handed to the demand walk, which
+  // goes on from the group's position, so no line is written twice.
+  always_comb begin
+    if (pend_member == background_r.member) begin
+      resume_count = {background_r.pass, background_r.step};
+    end else if (pend_member < background_r.member) begin
+      resume_count = {background_r.pass + 1'b1, STEP_W'(0)};
+    end else begin
+      resume_count = {background_r.pass, STEP_W'(0)};
+    end
+  end
+
   assign reply_go = current.valid && pend_reply;
-  assign mark_background = current.valid && !pend_reply && pend_in_background;
-  assign pend_wait       = current.valid && !pend_reply && !pend_in_background &&
-      (pend_walked || pend_in_demanded || pend_recent);
-  assign demanded_start  = current.valid && !pend_reply && !pend_in_background &&
-      !pend_walked && !pend_in_demanded && !pend_recent && !demanded_r.busy;
+  assign pend_wait = current.valid && !pend_reply && !pend_in_group &&
+      (pend_walked || pend_in_demanded);
+  assign demanded_start = current.valid && !pend_reply && free_valid &&
+      (pend_in_group || !(pend_walked || pend_in_demanded));
 
   // A reply that meets a region completion or an earlier reply waits in
   // reply_r, because both use the single done event. A newer reply replaces
-  // it, since the QoS unit only moves on once the older demand is settled.
+  // it, and the QoS unit raises the older demand again on its park's next turn.
   assign done_busy = (region_set != '0) || reply_r.valid;
 
   always_ff @(posedge i_clk) begin
@@ -219,7 +262,7 @@ module epm_clear_engine
       demand_seen_r <= i_demand;
 
       pend_r <= current;
-      if (reply_go || mark_background || pend_wait || demanded_start) begin
+      if (reply_go || pend_wait || demanded_start) begin
         pend_r.valid <= 1'b0;
       end
 
@@ -232,20 +275,25 @@ module epm_clear_engine
   end
 
   // ---- Background walk ----
-  // The walk stays on one slot, in region order, until that slot has no
-  // region left to start. The next region is picked in the cycle that sends
-  // the last write of the current one. A region already finished by a demand
+  // The walk stays on one slot until that slot has no group left to start,
+  // and clears the eight regions of a group together, because each region
+  // holds one bank group of every subchannel. The next group is picked in the
+  // cycle that sends the last write of the current one. Regions finished or
+  // taken by a demand are left out of the mask, and a group with none left
   // costs one cycle to pass.
-  logic      [CLEAR_SLOTS-1:0] walk_eligible;
-  logic      [CLEAR_SLOTS-1:0] unused_walk_grant;
-  epm_slot_t                   first_slot;
-  logic                        walk_valid;
-  logic                        walk_keep;
-  epm_slot_t                   walk_slot;
-  logic      [   REGION_W-1:0] walk_region;
-  logic                        walk_skip;
-  logic                        walk_step;
-  logic                        walk_ending;
+  logic      [     CLEAR_SLOTS-1:0] walk_eligible;
+  logic      [     CLEAR_SLOTS-1:0] unused_walk_grant;
+  epm_slot_t                        first_slot;
+  logic                             walk_valid;
+  logic                             walk_keep;
+  epm_slot_t                        walk_slot;
+  logic      [REGION_W-GROUP_W-1:0] walk_group;
+  logic      [   GROUP_REGIONS-1:0] walk_mask;
+  logic      [   GROUP_REGIONS-1:0] unused_walk_first_grant;
+  logic      [         GROUP_W-1:0] walk_first;
+  logic                             unused_walk_first_valid;
+  logic                             walk_step;
+  logic                             walk_ending;
 
   for (genvar slot = 0; slot < CLEAR_SLOTS; slot++) begin : g_walk_eligible
     assign walk_eligible[slot] = slot_active[slot] && (next_region_r[slot] < WALK_END);
@@ -260,37 +308,84 @@ module epm_clear_engine
       .o_valid(walk_valid)
   );
 
-  assign walk_keep = walk_eligible[background_r.slot];
-  assign walk_slot = walk_keep ? background_r.slot : first_slot;
-  assign walk_region = next_region_r[walk_slot][REGION_W-1:0];
-  assign walk_skip   = walk_bit[walk_slot] ||
-      (recent_valid_r[walk_slot] && (recent_region_r[walk_slot] == walk_region)) ||
-      (demanded_r.busy && (demanded_r.slot == walk_slot) && (demanded_r.region == walk_region));
+  assign walk_keep  = walk_eligible[background_r.slot];
+  assign walk_slot  = walk_keep ? background_r.slot : first_slot;
+  assign walk_group = next_region_r[walk_slot][REGION_W-1:GROUP_W];
+
+  always_comb begin
+    for (int member = 0; member < GROUP_REGIONS; member++) begin
+      logic [REGION_W-1:0] region;
+      region = {walk_group, GROUP_W'(member)};
+      walk_mask[member] = ({1'b0, region} < WALK_END) && !group_bits[walk_slot][member];
+      for (int walk = 0; walk < DEMAND_WALKS; walk++) begin
+        if (demand_held[walk] && (demanded_r[walk].slot == walk_slot) &&
+            (demanded_r[walk].region == region)) begin
+          walk_mask[member] = 1'b0;
+        end
+      end
+    end
+  end
+
+  epm_pick_first #(
+      .N(GROUP_REGIONS)
+  ) u_pick_first (
+      .i_req  (walk_mask),
+      .o_grant(unused_walk_first_grant),
+      .o_index(walk_first),
+      .o_valid(unused_walk_first_valid)
+  );
+
   assign walk_step = (!background_r.busy || walk_ending) && walk_valid && !demanded_start;
 
   // ---- Request register ----
-  logic                             out_valid_r;
-  epm_dec_req_t                     out_req_r;
-  logic                             out_demand_r;
-  logic                             use_demanded;
-  epm_clear_cursor_t                cursor;
-  logic              [ DLINE_W-1:0] cursor_line;
-  logic              [    SC_W-1:0] cursor_sc;
-  epm_dram_addr_t                   cursor_dram;
-  logic              [REGION_W-1:0] unused_cursor_region;
-  logic                             cursor_last;
+  logic                               out_valid_r;
+  epm_dec_req_t                       out_req_r;
+  logic                               out_demand_r;
+  logic                               load_background;
+  logic                               cursor_busy;
+  epm_slot_t                          cursor_slot;
+  logic           [     REGION_W-1:0] cursor_region;
+  logic           [REGION_LINE_W-1:0] cursor_count;
+  logic           [      DLINE_W-1:0] cursor_line;
+  logic           [         SC_W-1:0] cursor_sc;
+  epm_dram_addr_t                     cursor_dram;
+  logic           [     REGION_W-1:0] unused_cursor_region;
+  logic                               cursor_last;
 
-  assign use_demanded      = demanded_r.busy;
-  assign cursor            = use_demanded ? demanded_r : background_r;
-  assign cursor_last       = (cursor.line == LAST_LINE);
-  assign cursor_line       = {slot_extent_r[cursor.slot], cursor.region, cursor.line};
-  assign load              = cursor.busy && (!out_valid_r || i_clr_ready) && !inflight_full;
+  // Demand walks take turns, one write each
+  logic           [ DEMAND_WALKS-1:0] unused_turn_grant;
+  logic           [     DEMAND_W-1:0] turn;
+  logic                               use_demanded;
 
-  assign walk_ending       = load && !use_demanded && cursor_last;
+  epm_rr_arb #(
+      .N(DEMAND_WALKS)
+  ) u_turn (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req        (demand_busy),
+      .i_advance    (load),
+      .o_grant      (unused_turn_grant),
+      .o_grant_index(turn),
+      .o_grant_valid(use_demanded)
+  );
 
-  assign load_write.slot   = cursor.slot;
-  assign load_write.region = cursor.region;
-  assign load_write.last   = cursor_last;
+  assign cursor_busy = use_demanded || background_r.busy;
+  assign cursor_slot = use_demanded ? demanded_r[turn].slot : background_r.slot;
+  assign cursor_region = use_demanded ? demanded_r[turn].region :
+      {background_r.group, background_r.member};
+  assign cursor_count = use_demanded ? demanded_r[turn].count :
+      {background_r.pass, background_r.step};
+  assign cursor_last = (cursor_count == LAST_COUNT);
+  assign cursor_line = {slot_extent_r[cursor_slot], cursor_region, epm_clear_line(cursor_count)};
+
+  // The background walk waits in the cycle a demand starts, so that the
+  // position a demand takes over is not moved under it.
+  assign load = cursor_busy && (!out_valid_r || i_clr_ready) && !inflight_full && !demanded_start;
+  assign load_background = load && !use_demanded;
+
+  assign load_write.slot = cursor_slot;
+  assign load_write.region = cursor_region;
+  assign load_write.last = cursor_last;
 
   epm_dram_map u_map (
       .i_line  (cursor_line),
@@ -305,7 +400,7 @@ module epm_clear_engine
       out_demand_r <= 1'b0;
     end else if (load) begin
       out_valid_r  <= 1'b1;
-      out_demand_r <= cursor.demand;
+      out_demand_r <= use_demanded;
     end else if (i_clr_ready) begin
       out_valid_r  <= 1'b0;
       out_demand_r <= 1'b0;
@@ -322,8 +417,8 @@ module epm_clear_engine
       out_req_r.tag        <= '0;
       out_req_r.sc         <= cursor_sc;
       out_req_r.dram       <= cursor_dram;
-      out_req_r.extent     <= slot_extent_r[cursor.slot];
-      out_req_r.region     <= cursor.region;
+      out_req_r.extent     <= slot_extent_r[cursor_slot];
+      out_req_r.region     <= cursor_region;
       out_req_r.uncleared  <= 1'b0;
       out_req_r.same_line  <= 1'b0;
       out_req_r.stale      <= 1'b0;
@@ -335,48 +430,119 @@ module epm_clear_engine
   assign o_clr_req    = out_req_r;
   assign o_clr_demand = out_demand_r;
 
+  // ---- Group position ----
+  // A member leaves the mask after its write of the last pass, or when a
+  // demand takes it over.
+  logic [GROUP_REGIONS-1:0] take_bit;
+  logic [GROUP_REGIONS-1:0] final_bit;
+  logic [GROUP_REGIONS-1:0] mask_left;
+  logic [GROUP_REGIONS-1:0] mask_above;
+  logic [GROUP_REGIONS-1:0] unused_above_grant;
+  logic [GROUP_REGIONS-1:0] unused_left_grant;
+  logic [      GROUP_W-1:0] above_first;
+  logic [      GROUP_W-1:0] left_first;
+  logic                     above_valid;
+  logic                     unused_left_valid;
+  logic                     move_on;
+
+  always_comb begin
+    take_bit  = '0;
+    final_bit = '0;
+    if (demanded_start && pend_in_group) begin
+      take_bit[pend_member] = 1'b1;
+    end
+    if (load_background && (background_r.step == LAST_STEP) && (background_r.pass == LAST_PASS)) begin
+      final_bit[background_r.member] = 1'b1;
+    end
+    mask_left = background_r.mask & ~take_bit & ~final_bit;
+    for (int member = 0; member < GROUP_REGIONS; member++) begin
+      mask_above[member] = mask_left[member] && (member > int'(background_r.member));
+    end
+  end
+
+  assign move_on = (load_background && (background_r.step == LAST_STEP)) ||
+      take_bit[background_r.member];
+  assign walk_ending = load_background && (mask_left == '0);
+
+  epm_pick_first #(
+      .N(GROUP_REGIONS)
+  ) u_pick_above (
+      .i_req  (mask_above),
+      .o_grant(unused_above_grant),
+      .o_index(above_first),
+      .o_valid(above_valid)
+  );
+
+  epm_pick_first #(
+      .N(GROUP_REGIONS)
+  ) u_pick_left (
+      .i_req  (mask_left),
+      .o_grant(unused_left_grant),
+      .o_index(left_first),
+      .o_valid(unused_left_valid)
+  );
+
   // ---- Cursors ----
-  epm_clear_cursor_t background_nxt;
-  epm_clear_cursor_t demanded_nxt;
+  epm_clear_group_t                     background_nxt;
+  epm_clear_cursor_t [DEMAND_WALKS-1:0] demanded_nxt;
+  logic              [DEMAND_WALKS-1:0] settling_nxt;
 
   always_comb begin
     background_nxt = background_r;
     demanded_nxt   = demanded_r;
+    settling_nxt   = settling_r;
 
-    if (load && use_demanded) begin
-      demanded_nxt.line = demanded_r.line + 1'b1;
-      demanded_nxt.busy = !cursor_last;
-    end
-    if (load && !use_demanded) begin
-      background_nxt.line = background_r.line + 1'b1;
-      background_nxt.busy = !cursor_last;
+    for (int walk = 0; walk < DEMAND_WALKS; walk++) begin
+      if (load && use_demanded && (turn == DEMAND_W'(walk))) begin
+        demanded_nxt[walk].count = demanded_r[walk].count + 1'b1;
+        demanded_nxt[walk].busy  = !cursor_last;
+        settling_nxt[walk]       = cursor_last;
+      end
+      if (settling_r[walk] && region_set[demanded_r[walk].slot] &&
+          (head.region == demanded_r[walk].region)) begin
+        settling_nxt[walk] = 1'b0;
+      end
+
+      if (demanded_start && (free_walk == DEMAND_W'(walk))) begin
+        demanded_nxt[walk].busy   = 1'b1;
+        demanded_nxt[walk].slot   = pend_slot;
+        demanded_nxt[walk].region = current.region;
+        demanded_nxt[walk].count  = pend_in_group ? resume_count : '0;
+      end
+
+      if (slot_kill[demanded_nxt[walk].slot]) begin
+        demanded_nxt[walk].busy = 1'b0;
+        settling_nxt[walk]      = 1'b0;
+      end
     end
 
-    if (demanded_start) begin
-      demanded_nxt.busy   = 1'b1;
-      demanded_nxt.slot   = pend_slot;
-      demanded_nxt.region = current.region;
-      demanded_nxt.line   = '0;
-      demanded_nxt.demand = 1'b1;
+    // Group position
+    background_nxt.mask = mask_left;
+    background_nxt.busy = background_r.busy && (mask_left != '0);
+    if (load_background && !move_on) begin
+      background_nxt.step = background_r.step + 1'b1;
+    end
+    if (move_on) begin
+      background_nxt.step = '0;
+      if (above_valid) begin
+        background_nxt.member = above_first;
+      end else begin
+        background_nxt.pass   = background_r.pass + 1'b1;
+        background_nxt.member = left_first;
+      end
     end
 
-    // A demand on the region being walked marks its remaining writes
-    if (mark_background) begin
-      background_nxt.demand = 1'b1;
-    end
+    // Next group
     if (walk_step) begin
-      background_nxt.slot = walk_slot;
-    end
-    if (walk_step && !walk_skip) begin
-      background_nxt.busy   = 1'b1;
-      background_nxt.region = walk_region;
-      background_nxt.line   = '0;
-      background_nxt.demand = 1'b0;
+      background_nxt.slot   = walk_slot;
+      background_nxt.group  = walk_group;
+      background_nxt.mask   = walk_mask;
+      background_nxt.busy   = (walk_mask != '0);
+      background_nxt.pass   = '0;
+      background_nxt.member = walk_first;
+      background_nxt.step   = '0;
     end
 
-    if (slot_kill[demanded_nxt.slot]) begin
-      demanded_nxt.busy = 1'b0;
-    end
     if (slot_kill[background_nxt.slot]) begin
       background_nxt.busy = 1'b0;
     end
@@ -386,9 +552,11 @@ module epm_clear_engine
     if (!i_rst_n) begin
       background_r <= '0;
       demanded_r   <= '0;
+      settling_r   <= '0;
     end else begin
       background_r <= background_nxt;
       demanded_r   <= demanded_nxt;
+      settling_r   <= settling_nxt;
     end
   end
 
@@ -397,18 +565,16 @@ module epm_clear_engine
   logic [CLEAR_SLOTS-1:0] pop_slot;
 
   for (genvar slot = 0; slot < CLEAR_SLOTS; slot++) begin : g_slot
-    assign load_slot[slot] = load && (cursor.slot == epm_slot_t'(slot));
+    assign load_slot[slot] = load && (cursor_slot == epm_slot_t'(slot));
     assign pop_slot[slot]  = i_clr_admitted && (head.slot == epm_slot_t'(slot));
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        slot_state_r[slot]    <= SLOT_FREE;
-        slot_extent_r[slot]   <= '0;
-        next_region_r[slot]   <= '0;
-        cleared_r[slot]       <= '0;
-        inflight_r[slot]      <= '0;
-        recent_valid_r[slot]  <= 1'b0;
-        recent_region_r[slot] <= '0;
+        slot_state_r[slot]  <= SLOT_FREE;
+        slot_extent_r[slot] <= '0;
+        next_region_r[slot] <= '0;
+        cleared_r[slot]     <= '0;
+        inflight_r[slot]    <= '0;
       end else begin
         if (slot_start[slot]) begin
           slot_state_r[slot]  <= SLOT_ACTIVE;
@@ -422,7 +588,7 @@ module epm_clear_engine
         if (slot_start[slot]) begin
           next_region_r[slot] <= '0;
         end else if (walk_step && (walk_slot == epm_slot_t'(slot))) begin
-          next_region_r[slot] <= next_region_r[slot] + 1'b1;
+          next_region_r[slot] <= next_region_r[slot] + WALK_W'(GROUP_REGIONS);
         end
 
         if (slot_start[slot]) begin
@@ -435,13 +601,6 @@ module epm_clear_engine
           inflight_r[slot] <= inflight_r[slot] + 1'b1;
         end else if (pop_slot[slot] && !load_slot[slot]) begin
           inflight_r[slot] <= inflight_r[slot] - 1'b1;
-        end
-
-        if (slot_start[slot]) begin
-          recent_valid_r[slot] <= 1'b0;
-        end else if (load_slot[slot] && use_demanded && cursor_last) begin
-          recent_valid_r[slot]  <= 1'b1;
-          recent_region_r[slot] <= demanded_r.region;
         end
       end
     end
@@ -527,24 +686,52 @@ module epm_clear_engine
 
   a_cursor_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (!background_r.busy || slot_active[background_r.slot]) &&
-      (!demanded_r.busy || slot_active[demanded_r.slot]))
+    !background_r.busy || slot_active[background_r.slot])
   else $error("epm_clear_engine: walk on a slot that is not clearing");
 
-  a_two_cursors_apart :
+  for (genvar walk = 0; walk < DEMAND_WALKS; walk++) begin : g_walk_checks
+    a_demand_active :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      demand_held[walk] |-> slot_active[demanded_r[walk].slot])
+    else $error("epm_clear_engine: demand walk %0d on a slot that is not clearing", walk);
+
+    a_two_cursors_apart :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      background_r.busy && demand_held[walk] && (background_r.slot == demanded_r[walk].slot) &&
+        (background_r.group == demanded_r[walk].region[REGION_W-1:GROUP_W]) |->
+        !background_r.mask[demanded_r[walk].region[GROUP_W-1:0]])
+    else $error("epm_clear_engine: demand walk %0d and the group walk share a region", walk);
+
+    a_settling_one_write :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(settling_r[walk] && demand_busy[walk]))
+    else $error("epm_clear_engine: demand walk %0d busy while settling", walk);
+
+    for (genvar other = walk + 1; other < DEMAND_WALKS; other++) begin : g_walk_pair
+      a_walks_apart :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        demand_held[walk] && demand_held[other] |->
+          (demanded_r[walk].slot != demanded_r[other].slot) ||
+          (demanded_r[walk].region != demanded_r[other].region))
+      else $error("epm_clear_engine: demand walks %0d and %0d share a region", walk, other);
+    end
+  end
+
+  a_member_in_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    background_r.busy && demanded_r.busy |->
-      (background_r.slot != demanded_r.slot) || (background_r.region != demanded_r.region))
-  else $error("epm_clear_engine: demand and background walk one region");
+    background_r.busy |-> background_r.mask[background_r.member])
+  else $error("epm_clear_engine: background walk on a region outside its mask");
 
   a_pend_one_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pend_match))
   else $error("epm_clear_engine: demand matches two slots");
 
-  a_walk_region_open :
+  // A member's last write comes from the walk, which then drops the member
+  a_group_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    walk_step && !walk_skip |-> !map_r[walk_slot][walk_region])
-  else $error("epm_clear_engine: walk started on a cleared region");
+    background_r.busy |->
+      (background_r.mask & map_r[background_r.slot][{background_r.group, GROUP_W'(0)}+:
+        GROUP_REGIONS]) == '0)
+  else $error("epm_clear_engine: group walk holds a cleared region");
 
   a_finish_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

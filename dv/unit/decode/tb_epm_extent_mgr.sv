@@ -13,6 +13,9 @@ module tb_epm_extent_mgr
   localparam int LINES = 1024;
   localparam int WATCHDOG_CYCLES = RANDOM_CYCLES + 40 * CLEAR_REGIONS * LINES + 400000;
   localparam int DEMAND_REPLY_LIMIT = 4;
+  localparam int MULTI_MAX = 6;
+  localparam int MULTI_TURN = 4;
+  localparam int MULTI_LIMIT = 4 * MULTI_MAX * LINES;
   localparam int DRAIN_SLACK = 8;
 
   // Extents the random phase works on
@@ -86,9 +89,9 @@ module tb_epm_extent_mgr
   // ---- Scrub query ----
   // A new query every cycle, whose answer must match the table and clear
   // maps seen when it was asked
-  epm_ext_state_e                query_state_want = EXT_FREE;
-  logic                          query_cleared_want = 1'b0;
-  bit                            query_armed = 1'b0;
+  epm_ext_state_e query_state_want = EXT_FREE;
+  logic           query_cleared_want = 1'b0;
+  bit             query_armed = 1'b0;
 
   always @(negedge clk) begin
     if (query_armed && rst_n &&
@@ -118,7 +121,7 @@ module tb_epm_extent_mgr
   // local to this testbench, not a file of its own.
   /* verilator lint_off DECLFILENAME */
   class tenure_c;
-    int             next_line      [];
+    int             next_count     [];
     int             admitted       [];
     bit             done           [];
     int             regions_done;
@@ -127,17 +130,17 @@ module tb_epm_extent_mgr
     epm_clear_map_t map;
 
     function new();
-      next_line      = new[CLEAR_REGIONS];
+      next_count     = new[CLEAR_REGIONS];
       admitted       = new[CLEAR_REGIONS];
       done           = new[CLEAR_REGIONS];
       regions_done   = 0;
       last_bg_region = -1;
       stopped        = 1'b0;
       map            = '0;
-      foreach (next_line[r]) begin
-        next_line[r] = 0;
-        admitted[r]  = 0;
-        done[r]      = 1'b0;
+      foreach (next_count[r]) begin
+        next_count[r] = 0;
+        admitted[r]   = 0;
+        done[r]       = 1'b0;
       end
     endfunction
   endclass
@@ -221,32 +224,46 @@ module tb_epm_extent_mgr
   bit                collide_mode = 1'b0;
   int                collisions = 0;
 
+  // Several demands at once, each shown for MULTI_TURN cycles in turn
+  typedef struct {
+    int extent;
+    int region;
+    int raised_at;
+  } multi_demand_t;
+
+  bit            multi_mode = 1'b0;
+  multi_demand_t multi                      [$];
+  int            multi_turn = 0;
+  int            multi_answered = 0;
+  int            multi_parallel = 0;
+  int            recent_demand_writes       [$];
+
   // Command in flight
-  bit                cmd_busy_tb = 1'b0;
-  epm_extcmd_t       cmd_tb;
-  epm_extres_e       cmd_expect;
-  epm_extent_t       cmd_post;
-  bit                cmd_drains;
-  int                cmd_issued_at;
-  bit                cmd_epoch_at_issue;
-  int                cmd_quiet_since;
-  bit                cmd_flipped;
-  bit                cmd_waited;
+  bit            cmd_busy_tb = 1'b0;
+  epm_extcmd_t   cmd_tb;
+  epm_extres_e   cmd_expect;
+  epm_extent_t   cmd_post;
+  bit            cmd_drains;
+  int            cmd_issued_at;
+  bit            cmd_epoch_at_issue;
+  int            cmd_quiet_since;
+  bit            cmd_flipped;
+  bit            cmd_waited;
 
   // Coverage of the cases the test must reach
-  int unsigned       seen_result                    [4];
-  int unsigned       seen_add_clear_flag = 0;
-  int unsigned       seen_release_active = 0;
-  int unsigned       seen_release_clearing = 0;
-  int unsigned       seen_reassign_active = 0;
-  int unsigned       seen_reassign_clearing = 0;
-  int unsigned       seen_busy_four = 0;
-  int unsigned       seen_drain_wait = 0;
-  int unsigned       seen_clear_complete = 0;
-  int unsigned       seen_demand_walk = 0;
-  int unsigned       seen_demand_reply = 0;
-  int unsigned       seen_demand_marked = 0;
-  int unsigned       seen_reset_mid = 0;
+  int unsigned   seen_result                [4];
+  int unsigned   seen_add_clear_flag = 0;
+  int unsigned   seen_release_active = 0;
+  int unsigned   seen_release_clearing = 0;
+  int unsigned   seen_reassign_active = 0;
+  int unsigned   seen_reassign_clearing = 0;
+  int unsigned   seen_busy_four = 0;
+  int unsigned   seen_drain_wait = 0;
+  int unsigned   seen_clear_complete = 0;
+  int unsigned   seen_demand_walk = 0;
+  int unsigned   seen_demand_reply = 0;
+  int unsigned   seen_demand_marked = 0;
+  int unsigned   seen_reset_mid = 0;
 
   task automatic fail(string what);
     errors++;
@@ -310,6 +327,7 @@ module tb_epm_extent_mgr
     int                 extent;
     int                 region;
     int                 line;
+    int                 count;
     zero_write_t        w;
     tenure_c            t;
 
@@ -317,6 +335,9 @@ module tb_epm_extent_mgr
     extent = int'(d[36:28]);
     region = int'(d[27:16]);
     line   = int'(d[15:6]);
+    // Write number within the region: address bit 6 turns fastest, then the
+    // subchannel (bits 9:8), then bit 7, then bits 15:10
+    count  = int'({d[15:10], d[7], d[9:8], d[6]});
     if (clr_req.source != SRC_CLEAR || !clr_req.is_write)
       fail("zero write with a wrong source or not a write");
     if (int'(clr_req.extent) != extent || int'(clr_req.region) != region)
@@ -336,17 +357,18 @@ module tb_epm_extent_mgr
       fail($sformatf("zero write to region %0d beyond the walk", region));
       return;
     end
-    if (line != t.next_line[region])
+    if (count != t.next_count[region])
       fail($sformatf(
-           "extent %0d region %0d: zero write to line %0d, expected line %0d",
+           "extent %0d region %0d: zero write %0d (line %0d), expected write %0d",
            extent,
            region,
+           count,
            line,
-           t.next_line[region]
+           t.next_count[region]
            ));
     if (t.done[region])
       fail($sformatf("extent %0d region %0d: zero write after it was cleared", extent, region));
-    if (line == 0 && !clr_demand) begin
+    if (count == 0 && !clr_demand) begin
       if (region <= t.last_bg_region)
         fail(
             $sformatf(
@@ -354,7 +376,7 @@ module tb_epm_extent_mgr
             ));
       t.last_bg_region = region;
     end
-    t.next_line[region] = line + 1;
+    t.next_count[region] = count + 1;
 
     // Demanded region first
     if (dem_watch && !t.stopped && cycle >= dem_raised_at + 2) begin
@@ -364,7 +386,7 @@ module tb_epm_extent_mgr
         if (clr_demand) seen_demand_walk++;
       end else if (tenure.exists(
               dem_extent
-          ) && tenure[dem_extent].next_line[dem_region] < LINES) begin
+          ) && tenure[dem_extent].next_count[dem_region] < LINES) begin
         if (dem_stale_seen)
           fail($sformatf(
                "zero write to extent %0d region %0d while demanded region %0d waits",
@@ -378,7 +400,7 @@ module tb_epm_extent_mgr
 
     // Directed races: demand a region just as the walk reaches or leaves it
     if (race_mode && !dem_on && !race_fire && !clr_demand && !t.stopped &&
-        line == LINES - 1 - race_left) begin
+        count == LINES - 1 - race_left) begin
       if (race_left == 0) begin
         race_fire   = 1'b1;
         race_region = region;
@@ -387,6 +409,15 @@ module tb_epm_extent_mgr
         race_region = region + 1;
       end
       race_extent = extent;
+    end
+
+    // Demand walks of several regions take turns
+    if (multi_mode && clr_demand) begin
+      int distinct[int];
+      recent_demand_writes.push_back(extent * REGIONS + region);
+      if (recent_demand_writes.size() > 8) void'(recent_demand_writes.pop_front());
+      foreach (recent_demand_writes[i]) distinct[recent_demand_writes[i]] = 1;
+      if (distinct.num() >= 2) multi_parallel++;
     end
 
     w.extent   = extent;
@@ -428,8 +459,24 @@ module tb_epm_extent_mgr
       end
     end
 
-    // Any other done event answers the demand
-    if (clear_done.valid && !done_matched) begin
+    // Any other done event answers a demand
+    if (clear_done.valid && !done_matched && multi_mode) begin
+      bit asked;
+      int extent;
+      int region;
+      extent = int'(clear_done.extent);
+      region = int'(clear_done.region);
+      asked  = 1'b0;
+      foreach (multi[i]) if (multi[i].extent == extent && multi[i].region == region) asked = 1'b1;
+      if (!asked)
+        fail($sformatf(
+             "done event for extent %0d region %0d that no demand asked for", extent, region));
+      else if (tenure.exists(
+              extent
+          ) && !tenure[extent].stopped && region < CLEAR_REGIONS && !tenure[extent].done[region])
+        fail($sformatf(
+             "demand for extent %0d region %0d answered before it was cleared", extent, region));
+    end else if (clear_done.valid && !done_matched) begin
       if (!(int'(clear_done.extent) == dem_last_extent && int'(clear_done.region) == dem_last_region))
         fail($sformatf(
              "done event for extent %0d region %0d that nothing asked for",
@@ -601,7 +648,7 @@ module tb_epm_extent_mgr
       dem_last_extent = dem_extent;
       dem_last_region = dem_region;
       dem_reply_expected = clear_map[slot_of(dem_extent)][dem_region];
-      dem_watch = !dem_reply_expected && tenure[dem_extent].next_line[dem_region] < LINES;
+      dem_watch = !dem_reply_expected && tenure[dem_extent].next_count[dem_region] < LINES;
       dem_stale_seen = 1'b0;
       dem_last_reply_expected = dem_reply_expected;
     end else if (demands_on && cycle >= dem_low_until && $urandom_range(0, 199) == 0) begin
@@ -625,13 +672,50 @@ module tb_epm_extent_mgr
       dem_last_region = dem_region;
       dem_reply_expected = (slot < 0) || (dem_region >= CLEAR_REGIONS) || clear_map[slot][dem_region];
       dem_watch = !dem_reply_expected && tenure.exists(dem_extent) &&
-          tenure[dem_extent].next_line[dem_region] < LINES;
+          tenure[dem_extent].next_count[dem_region] < LINES;
       dem_stale_seen = 1'b0;
       dem_last_reply_expected = dem_reply_expected;
     end
     demand.valid  = dem_on;
     demand.extent = 9'(dem_extent);
     demand.region = 12'(dem_region);
+
+    if (multi_mode) begin
+      for (int i = multi.size() - 1; i >= 0; i--) begin
+        if (clear_done.valid && int'(clear_done.extent) == multi[i].extent &&
+            int'(clear_done.region) == multi[i].region) begin
+          multi.delete(i);
+          multi_answered++;
+        end else if (cycle > multi[i].raised_at + MULTI_LIMIT) begin
+          fail($sformatf(
+               "no answer to demand for extent %0d region %0d within %0d cycles",
+               multi[i].extent,
+               multi[i].region,
+               MULTI_LIMIT
+               ));
+          multi.delete(i);
+        end
+      end
+      slot = $urandom_range(0, CLEAR_SLOTS - 1);
+      if (multi.size() < MULTI_MAX && clear_active[slot] && $urandom_range(0, 29) == 0) begin
+        multi_demand_t m;
+        bit            twice;
+        m.extent    = int'(clear_extent[slot]);
+        m.region    = $urandom_range(0, CLEAR_REGIONS - 1);
+        m.raised_at = cycle;
+        twice       = 1'b0;
+        foreach (multi[i])
+        if (multi[i].extent == m.extent && multi[i].region == m.region) twice = 1'b1;
+        if (!twice) multi.push_back(m);
+      end
+      if (cycle % MULTI_TURN == 0) multi_turn++;
+      demand = '0;
+      if (multi.size() != 0) begin
+        demand.valid  = 1'b1;
+        demand.extent = 9'(multi[multi_turn%multi.size()].extent);
+        demand.region = 12'(multi[multi_turn%multi.size()].region);
+      end
+    end
   endtask
 
   // ---- Command bookkeeping ----
@@ -1100,6 +1184,23 @@ module tb_epm_extent_mgr
     run(EXTCMD_ADD, 48, 3, 1'b0, EXTRES_OK);
     settle_clears(40 * CLEAR_REGIONS * LINES);
 
+    // Several demands shown in turn, over four clears with traffic
+    run(EXTCMD_ADD, 45, 5, 1'b1, EXTRES_OK);
+    run(EXTCMD_ADD, 46, 6, 1'b1, EXTRES_OK);
+    run(EXTCMD_ADD, 47, 7, 1'b1, EXTRES_OK);
+    demands_on = 1'b0;
+    multi_mode = 1'b1;
+    for (int round = 0; round < 3; round++) begin
+      settle_clears(40 * CLEAR_REGIONS * LINES);
+      run(EXTCMD_RELEASE, 45 + round, model[45+round].owner, 1'b0, EXTRES_OK);
+      run(EXTCMD_ADD, 45 + round, 9, 1'b0, EXTRES_OK);
+      run(EXTCMD_REASSIGN, 48, 10 + round, 1'b0, EXTRES_OK);
+    end
+    settle_clears(40 * CLEAR_REGIONS * LINES);
+    while (multi.size() != 0) step();
+    multi_mode = 1'b0;
+    demands_on = 1'b1;
+
     // Random commands
     start = cycle;
     while (cycle < start + RANDOM_CYCLES) begin
@@ -1145,11 +1246,14 @@ module tb_epm_extent_mgr
         "busy %0d, drain waits %0d, clears done %0d, demand walks %0d replies %0d marked %0d, reset mid-drain %0d",
         seen_busy_four, seen_drain_wait, seen_clear_complete, seen_demand_walk, seen_demand_reply,
         seen_demand_marked, seen_reset_mid);
+    $display(
+        "demands shown in turn: %0d answered, %0d demand writes beside another demanded region",
+        multi_answered, multi_parallel);
     if (seen_result[0] == 0 || seen_result[1] == 0 || seen_result[2] == 0 || seen_release_active == 0 ||
         seen_release_clearing == 0 || seen_reassign_active == 0 || seen_reassign_clearing == 0 ||
         seen_busy_four == 0 || seen_drain_wait == 0 || seen_clear_complete == 0 ||
         seen_demand_walk == 0 || seen_demand_reply == 0 || seen_reset_mid == 0 || races < 8 ||
-        collisions < 4 || injected < 3)
+        collisions < 4 || injected < 3 || multi_answered < 20 || multi_parallel == 0)
       fail("a required case was never reached");
 
     if (errors != 0) $fatal(1, "%0d errors", errors);

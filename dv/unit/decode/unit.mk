@@ -9,6 +9,7 @@ decode_SRCS := rtl/pkg/epm_pkg.sv rtl/common/epm_pick_first.sv rtl/decode/epm_de
                dv/unit/decode/tb_epm_addr_decode.sv
 
 DECODE_EXTENT_SRCS := rtl/pkg/epm_pkg.sv rtl/common/epm_fifo.sv rtl/common/epm_pick_first.sv \
+                      rtl/common/epm_rr_arb.sv \
                       rtl/decode/epm_decode_pkg.sv rtl/decode/epm_dram_map.sv \
                       rtl/decode/epm_clear_engine.sv rtl/decode/epm_extent_mgr.sv $(TB_UTIL) \
                       dv/unit/decode/tb_epm_extent_mgr.sv
