@@ -43,21 +43,27 @@ module epm_qos_hold
     input  logic [QUEUES-1:0]             i_park_grant
 );
 
+  // Cycles a demand stays raised before the next waiting park is shown
+  localparam int TURN_CYCLES = 4;
+  localparam int TURN_W = $clog2(TURN_CYCLES);
+
   // ---- Parks ----
   // An uncleared host write leaves its queue head for the park of its queue and
   // keeps its pool slot, so that reads behind it go on. It waits there until its
   // region is reported cleared or its extent leaves the clear slots. A second
   // uncleared write stays at the queue head until the park is free.
-  logic           [QUEUES-1:0]             park_valid_r;
-  logic           [QUEUES-1:0]             park_ready_r;
-  logic           [QUEUES-1:0][SLOT_W-1:0] park_slot_r;
-  logic           [QUEUES-1:0][  SC_W-1:0] park_sc_r;
-  epm_extent_id_t [QUEUES-1:0]             park_extent_r;
-  logic           [QUEUES-1:0]             park_in_slot;
-  logic           [QUEUES-1:0]             park_left;
-  logic           [QUEUES-1:0]             queue_flush;
-  logic           [QUEUES-1:0]             park_release;
-  logic           [QUEUES-1:0]             park_stale;
+  logic           [QUEUES-1:0]               park_valid_r;
+  logic           [QUEUES-1:0]               park_ready_r;
+  logic           [QUEUES-1:0][  SLOT_W-1:0] park_slot_r;
+  logic           [QUEUES-1:0][    SC_W-1:0] park_sc_r;
+  epm_extent_id_t [QUEUES-1:0]               park_extent_r;
+  logic           [QUEUES-1:0][REGION_W-1:0] park_region_r;
+  logic           [QUEUES-1:0]               park_done;
+  logic           [QUEUES-1:0]               park_in_slot;
+  logic           [QUEUES-1:0]               park_left;
+  logic           [QUEUES-1:0]               queue_flush;
+  logic           [QUEUES-1:0]               park_release;
+  logic           [QUEUES-1:0]               park_stale;
 
   for (genvar q = 0; q < QUEUES; q++) begin : g_take
     assign queue_flush[q] = i_pool_flush[i_queue_pool[q]];
@@ -66,17 +72,21 @@ module epm_qos_hold
   end
 
   // ---- Demand pick ----
-  // One demand at a time, round robin over the parks still waiting. A stale
-  // park is released in the next cycle, so it raises no demand.
+  // One demand is raised at a time, and it passes to the next waiting park
+  // after TURN_CYCLES, so that the clear engine sees every park and can clear
+  // several regions together. A park is released by the done event of its own
+  // region, whichever demand raised it. A stale park is released in the next
+  // cycle, so it raises no demand.
   logic [ QUEUES-1:0] waiting;
   logic [ QUEUES-1:0] unused_pick;
   logic [QUEUE_W-1:0] pick_index;
   logic               pick_valid;
   logic [ POOL_W-1:0] pick_pool;
-  logic [ SLOT_W-1:0] pick_slot;
   logic               capture;
+  logic               turn_over;
+  logic               demand_gone;
 
-  assign waiting = park_valid_r & ~park_ready_r & park_in_slot & ~park_stale;
+  assign waiting = park_valid_r & ~park_ready_r & park_in_slot & ~park_stale & ~park_done;
 
   epm_rr_arb #(
       .N(QUEUES)
@@ -94,25 +104,14 @@ module epm_qos_hold
   logic           [ QUEUE_W-1:0] demand_queue_r;
   epm_extent_id_t                demand_extent_r;
   logic           [REGION_W-1:0] demand_region_r;
+  logic           [  TURN_W-1:0] demand_age_r;
 
   assign pick_pool = i_queue_pool[pick_index];
-  assign pick_slot = park_slot_r[pick_index];
-  assign capture   = !demand_valid_r && pick_valid && !i_pool_flush[pick_pool];
-
-  // ---- Release ----
-  logic in_slot;
-  logic release_hold;
-
-  always_comb begin
-    in_slot = 1'b0;
-    for (int slot = 0; slot < CLEAR_SLOTS; slot++) begin
-      in_slot = in_slot || (i_clear_active[slot] && (i_clear_extent[slot] == demand_extent_r));
-    end
-  end
-
-  assign release_hold = demand_valid_r && ((i_clear_done.valid &&
-      (i_clear_done.extent == demand_extent_r) && (i_clear_done.region == demand_region_r)) ||
-      !in_slot || park_stale[demand_queue_r]);
+  assign turn_over = (demand_age_r == TURN_W'(TURN_CYCLES - 1));
+  assign demand_gone = park_release[demand_queue_r] || !waiting[demand_queue_r] ||
+      queue_flush[demand_queue_r];
+  assign capture = (!demand_valid_r || turn_over || demand_gone) && pick_valid &&
+      !i_pool_flush[pick_pool];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -120,13 +119,17 @@ module epm_qos_hold
       demand_queue_r  <= '0;
       demand_extent_r <= '0;
       demand_region_r <= '0;
+      demand_age_r    <= '0;
     end else if (capture) begin
       demand_valid_r  <= 1'b1;
       demand_queue_r  <= pick_index;
-      demand_extent_r <= i_slot_extent[pick_pool][pick_slot];
-      demand_region_r <= i_slot_region[pick_pool][pick_slot];
-    end else if (release_hold || (demand_valid_r && queue_flush[demand_queue_r])) begin
+      demand_extent_r <= park_extent_r[pick_index];
+      demand_region_r <= park_region_r[pick_index];
+      demand_age_r    <= '0;
+    end else if (demand_valid_r && demand_gone) begin
       demand_valid_r <= 1'b0;
+    end else if (demand_valid_r && !turn_over) begin
+      demand_age_r <= demand_age_r + 1'b1;
     end
   end
 
@@ -144,7 +147,9 @@ module epm_qos_hold
 
     assign park_stale[q] = i_slot_stale[i_queue_pool[q]][park_slot_r[q]];
     assign park_left[q] = park_valid_r[q] && (!park_in_slot[q] || park_stale[q]);
-    assign park_release[q] = (release_hold && (int'(demand_queue_r) == q)) || park_left[q];
+    assign park_done[q] = park_valid_r[q] && i_clear_done.valid &&
+        (i_clear_done.extent == park_extent_r[q]) && (i_clear_done.region == park_region_r[q]);
+    assign park_release[q] = park_done[q] || park_left[q];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -153,6 +158,7 @@ module epm_qos_hold
         park_slot_r[q]  <= '0;
         park_sc_r[q]    <= '0;
         park_extent_r[q] <= '0;
+        park_region_r[q] <= '0;
       end else if (queue_flush[q] || i_park_grant[q]) begin
         park_valid_r[q] <= 1'b0;
         park_ready_r[q] <= 1'b0;
@@ -162,6 +168,7 @@ module epm_qos_hold
         park_slot_r[q]  <= i_head_slot[q];
         park_sc_r[q]    <= i_head_sc[q];
         park_extent_r[q] <= i_slot_extent[i_queue_pool[q]][i_head_slot[q]];
+        park_region_r[q] <= i_slot_region[i_queue_pool[q]][i_head_slot[q]];
       end else if (park_release[q]) begin
         park_ready_r[q] <= 1'b1;
       end
@@ -180,7 +187,7 @@ module epm_qos_hold
 `ifndef SYNTHESIS
   a_demand_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) demand_valid_r && $past(
-      demand_valid_r
+      demand_valid_r && !capture
   ) |-> $stable(
       demand_extent_r
   ) && $stable(
