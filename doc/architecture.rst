@@ -122,6 +122,29 @@ the bandwidth class. Otherwise it is granted only to a subchannel with no read i
 the tracker or the admission pipeline and fewer than 8 writes, so that it fills
 idle capacity without starting a write drain.
 
+The clear engine in the extent manager holds the four clear slots with their
+region maps, one group walk and four demand walks, and sends at most one zero
+write a cycle. A region holds one bank group of each subchannel, so the zero
+writes of a single region follow each other at tCCD_L_WR and a subchannel
+clears one region in about 3,000 cycles. The group walk therefore takes the
+next eight regions of a slot together and keeps a mask of those still to be
+written. Regions already cleared or held by a demand walk are left out of the
+mask. Each pass writes two lines of one row per subchannel to every region in
+the mask, so consecutive pairs of writes to a subchannel go to different bank
+groups. The second write of a pair is queued while the first issues, which
+keeps the scheduler from closing the row by auto-precharge after every write.
+
+Demand walks go ahead of the group walk and take turns write by write, so up to
+four demanded regions are cleared at once. A demand for a region in the group
+mask takes the region out of the mask, and its demand walk goes on from the
+group's position. A demand walk keeps its region until the last write has been
+admitted, because only then is the map bit set. The QoS unit raises the demand
+of one parked write at a time and moves to the next waiting park after four
+cycles, and each park is released by the done event of its own region,
+whichever demand raised it. A demand that finds every walk busy waits in the
+engine until a walk is free or the next demand arrives, and in the second case
+it comes back on the next turn of its park.
+
 4 Tracker and Hazards
 =====================
 

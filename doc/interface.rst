@@ -220,13 +220,35 @@ and dirty, because the DRAM keeps the previous owners' data across a reset of th
 controller. Firmware changes extent state with the commands of section 6.
 
 A Clearing extent belongs to its new owner and is usable at once. Its 64 KB
-regions are zeroed by a background clear in ascending region order, a demanded
-region first. A whole extent takes 4,194,304 zero writes, about 7 ms at the full
-rate of one a cycle. A read of a region the
-clear has not passed returns zeros. A write to such a region waits until that
-region has been cleared, which the clear engine does next at demand priority.
-Section 4 gives the order of the requests that follow it. When every region has
-been cleared the extent becomes Active and clean.
+regions are zeroed by a background clear, a demanded region first. The
+background clear takes the regions in aligned groups of eight, in ascending
+group order, and zeroes the regions of a group together, because each region
+holds one bank group of every subchannel. Each pass over a group writes eight
+lines of every region that is left, in ascending region order. A whole extent
+takes 4,194,304 zero writes, about 7 ms at the full rate of one a cycle. A read
+of a region the clear has not passed returns zeros. A write to such a region
+waits until that region has been cleared, which the clear engine does next at
+demand priority. Up to four demanded regions are cleared together, taking
+turns one zero write at a time, and a demanded region that the background
+clear has started is finished from the line it had reached. Section 4 gives the
+order of the requests that follow it. When every region has been cleared the
+extent becomes Active and clean.
+
+Whichever walk writes it, write ``k`` of a region (0 to 1,023) goes to the line
+given below. Two lines of one row go out together and the subchannel turns
+next, so consecutive pairs of writes reach the four subchannels in turn. No line
+of a region is written twice in one clear.
+
+.. table:: Line of zero write k within its region
+
+   ==============================  ====================
+   Device byte address bits        Value
+   ==============================  ====================
+   ``D[15:10]``                    ``k[9:4]``
+   ``D[9:8]`` (subchannel)         ``k[2:1]``
+   ``D[7]``                        ``k[3]``
+   ``D[6]``                        ``k[0]``
+   ==============================  ====================
 
 4 Ordering and Outcomes
 =======================
@@ -921,8 +943,9 @@ when all of the conditions below hold in that core cycle:
 
 The clear therefore never holds more than 8 write entries of a subchannel on
 idle capacity, and with ``WR_HIGH`` above 8 it never starts a write drain by
-itself. Zero writes demanded by a held host write (rank 2) are not limited by
-these conditions.
+itself. On an idle block every cycle is idle capacity, so the clear runs at
+its full rate of one zero write per core cycle. Zero writes demanded by a held
+host write (rank 2) are not limited by these conditions.
 
 The minimum rate ``MIN_RATE`` of register ``CLEAR_RATE`` is given in zero writes
 per 1,024 core cycles. An accumulator, zero at reset, gains ``MIN_RATE`` in every
