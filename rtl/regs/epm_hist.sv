@@ -63,55 +63,72 @@ module epm_hist
       .o_count(queue_count)
   );
 
+  // ---- Line layout ----
+  // Two bins share one RAM line and every write covers the whole line. A
+  // narrower RAM would be folded by the wrapper onto a bit-masked macro, whose
+  // 32 mask pins per bin hang unbuffered on the write address before layout.
+  localparam int LINE_W = 2 * WIDTH;
+  localparam int LINES = DEPTH / 2;
+  localparam int LINE_ADDR_W = ADDR_W - 1;
+
   // ---- Clear walk ----
-  logic              clearing_r;
-  logic [ADDR_W-1:0] clear_addr_r;
+  logic                   clearing_r;
+  logic [LINE_ADDR_W-1:0] clear_line_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       clearing_r   <= 1'b1;
-      clear_addr_r <= '0;
+      clear_line_r <= '0;
     end else if (i_clear) begin
       clearing_r   <= 1'b1;
-      clear_addr_r <= '0;
+      clear_line_r <= '0;
     end else if (clearing_r) begin
-      clear_addr_r <= clear_addr_r + 1'b1;
-      if (clear_addr_r == ADDR_W'(DEPTH - 1)) begin
+      clear_line_r <= clear_line_r + 1'b1;
+      if (clear_line_r == LINE_ADDR_W'(LINES - 1)) begin
         clearing_r <= 1'b0;
       end
     end
   end
 
   // ---- Read-modify-write ----
-  logic              rd_en;
-  logic [ADDR_W-1:0] rd_addr;
-  logic              update_r;
-  logic [ADDR_W-1:0] update_addr_r;
-  logic              last_wr_r;
-  logic [ADDR_W-1:0] last_addr_r;
-  logic [ WIDTH-1:0] last_data_r;
-  logic [ WIDTH-1:0] ram_data;
-  logic [ WIDTH-1:0] current;
-  logic [ WIDTH-1:0] incremented;
-  logic              wr_en;
-  logic [ADDR_W-1:0] wr_addr;
-  logic [ WIDTH-1:0] wr_data;
+  logic                   rd_en;
+  logic [     ADDR_W-1:0] rd_addr;
+  logic                   rd_half_r;
+  logic                   update_r;
+  logic [LINE_ADDR_W-1:0] update_addr_r;
+  logic                   update_half_r;
+  logic                   last_wr_r;
+  logic [LINE_ADDR_W-1:0] last_addr_r;
+  logic [     LINE_W-1:0] last_data_r;
+  logic [     LINE_W-1:0] ram_data;
+  logic [     LINE_W-1:0] current;
+  logic [      WIDTH-1:0] current_bin;
+  logic [      WIDTH-1:0] incremented;
+  logic                   wr_en;
+  logic [LINE_ADDR_W-1:0] wr_addr;
+  logic [     LINE_W-1:0] wr_data;
 
   assign queue_pop   = !queue_empty && !i_apb_read && !clearing_r;
   assign rd_en       = i_apb_read || queue_pop;
   assign rd_addr     = i_apb_read ? i_apb_addr : queue_addr;
 
-  // Forward the value written last cycle, which the RAM read missed
+  // Forward the line written last cycle, which the RAM read missed
   assign current     = (last_wr_r && (last_addr_r == update_addr_r)) ? last_data_r : ram_data;
-  assign incremented = (&current) ? current : current + 1'b1;
+  assign current_bin = update_half_r ? current[LINE_W-1:WIDTH] : current[WIDTH-1:0];
+  assign incremented = (&current_bin) ? current_bin : current_bin + 1'b1;
 
   always_comb begin
     wr_en   = 1'b0;
     wr_addr = update_addr_r;
-    wr_data = incremented;
+    wr_data = current;
+    if (update_half_r) begin
+      wr_data[LINE_W-1:WIDTH] = incremented;
+    end else begin
+      wr_data[WIDTH-1:0] = incremented;
+    end
     if (clearing_r) begin
       wr_en   = 1'b1;
-      wr_addr = clear_addr_r;
+      wr_addr = clear_line_r;
       wr_data = '0;
     end else if (update_r) begin
       wr_en = 1'b1;
@@ -120,14 +137,20 @@ module epm_hist
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      rd_half_r     <= 1'b0;
       update_r      <= 1'b0;
       update_addr_r <= '0;
+      update_half_r <= 1'b0;
       last_wr_r     <= 1'b0;
       last_addr_r   <= '0;
       last_data_r   <= '0;
     end else begin
+      if (rd_en) begin
+        rd_half_r <= rd_addr[0];
+      end
       update_r      <= queue_pop;
-      update_addr_r <= queue_addr;
+      update_addr_r <= queue_addr[ADDR_W-1:1];
+      update_half_r <= queue_addr[0];
       last_wr_r     <= wr_en;
       last_addr_r   <= wr_addr;
       last_data_r   <= wr_data;
@@ -135,19 +158,20 @@ module epm_hist
   end
 
   epm_ram_1r1w #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+      .WIDTH(LINE_W),
+      .DEPTH(LINES)
   ) u_ram (
       .i_clk    (i_clk),
       .i_wr_en  (wr_en),
       .i_wr_addr(wr_addr),
       .i_wr_data(wr_data),
       .i_rd_en  (rd_en),
-      .i_rd_addr(rd_addr),
+      .i_rd_addr(rd_addr[ADDR_W-1:1]),
       .o_rd_data(ram_data)
   );
 
-  assign o_apb_data = ram_data;
+  // The RAM output holds between reads, and so does the half select
+  assign o_apb_data = rd_half_r ? ram_data[LINE_W-1:WIDTH] : ram_data[WIDTH-1:0];
 
   // ---- Assertions ----
 `ifndef SYNTHESIS
