@@ -81,13 +81,37 @@ module epm_host_credit
   // Two lanes may draw on one counter in a cycle. The primary lane needs one
   // unit and the other lane two, and the roles swap every cycle so that a
   // counter holding a single unit is still served on both lanes.
+  // Each lane's view of the counters is registered with the role it has in the
+  // next cycle, so that no multiplexer sits between primary_r and the response
+  // pick.
   logic primary_r;
+  logic primary_nxt;
+
+  assign primary_nxt = (LANES > 1) ? !primary_r : 1'b0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       primary_r <= 1'b0;
     end else begin
-      primary_r <= (LANES > 1) ? !primary_r : 1'b0;
+      primary_r <= primary_nxt;
+    end
+  end
+
+  // ---- Error returns ----
+  // A credit freed by an error response is counted one cycle after the
+  // response is taken, to keep the response pick out of the counter updates.
+  logic [LANES-1:0]            error_valid_r;
+  logic [LANES-1:0][KEY_W-1:0] error_key_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      error_valid_r <= '0;
+      error_key_r   <= '0;
+    end else begin
+      for (int l = 0; l < LANES; l++) begin
+        error_valid_r[l] <= i_error_valid[l] && !i_flush;
+        error_key_r[l]   <= key_of(i_error_host[l], i_error_lat[l]);
+      end
     end
   end
 
@@ -140,23 +164,28 @@ module epm_host_credit
   end
 
   // ---- Credits in use ----
+  // Every counter adds its own uses and returns of the cycle in one step.
   always_comb begin
-    in_use_nxt = in_use_r;
-    for (int l = 0; l < LANES; l++) begin
-      if (i_check_valid[l] && o_check_room[l]) begin
-        in_use_nxt[check_key[l]] = in_use_nxt[check_key[l]] + 1'b1;
+    for (int k = 0; k < KEYS; k++) begin
+      logic [1:0] used;
+      logic [1:0] freed;
+
+      used  = '0;
+      freed = '0;
+      for (int l = 0; l < LANES; l++) begin
+        if (i_check_valid[l] && o_check_room[l] && (check_key[l] == KEY_W'(k))) begin
+          used = used + 1'b1;
+        end
+        if (error_valid_r[l] && (error_key_r[l] == KEY_W'(k))) begin
+          freed = freed + 1'b1;
+        end
       end
-    end
-    for (int k = 0; k < 2; k++) begin
-      if (evt_mine[k]) begin
-        in_use_nxt[evt_key[k]] = in_use_nxt[evt_key[k]] - 1'b1;
+      for (int e = 0; e < 2; e++) begin
+        if (evt_mine[e] && (evt_key[e] == KEY_W'(k))) begin
+          freed = freed + 1'b1;
+        end
       end
-    end
-    for (int l = 0; l < LANES; l++) begin
-      if (i_error_valid[l]) begin
-        in_use_nxt[key_of(i_error_host[l], i_error_lat[l])] =
-            in_use_nxt[key_of(i_error_host[l], i_error_lat[l])] - 1'b1;
-      end
+      in_use_nxt[k] = in_use_r[k] + COUNT_W'(used) - COUNT_W'(freed);
     end
     if (i_flush) begin
       in_use_nxt = '0;
@@ -174,25 +203,20 @@ module epm_host_credit
   // ---- Credits to return ----
   logic [ KEYS-1:0][COUNT_W-1:0] pending_r;
   logic [ KEYS-1:0][COUNT_W-1:0] pending_nxt;
-  logic [ KEYS-1:0]              pending_one_r;
-  logic [ KEYS-1:0]              pending_two_r;
-  logic [LANES-1:0][   KEYS-1:0] return_req;
+  logic [LANES-1:0][   KEYS-1:0] return_req_r;
+  logic [LANES-1:0][   KEYS-1:0] return_grant;
   logic [LANES-1:0]              return_valid;
   logic [LANES-1:0][  KEY_W-1:0] return_key;
 
   for (genvar l = 0; l < LANES; l++) begin : g_return
-    logic [KEYS-1:0] unused_grant;
-
-    assign return_req[l] = ((LANES == 1) || (primary_r == 1'(l))) ? pending_one_r : pending_two_r;
-
     epm_rr_arb #(
         .N(KEYS)
     ) u_arb (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
-        .i_req        (return_req[l]),
+        .i_req        (return_req_r[l]),
         .i_advance    (o_return_push[l]),
-        .o_grant      (unused_grant),
+        .o_grant      (return_grant[l]),
         .o_grant_index(return_key[l]),
         .o_grant_valid(return_valid[l])
     );
@@ -203,47 +227,58 @@ module epm_host_credit
   end
 
   always_comb begin
-    pending_nxt = pending_r;
-    for (int k = 0; k < 2; k++) begin
-      if (evt_mine[k]) begin
-        pending_nxt[evt_key[k]] = pending_nxt[evt_key[k]] + 1'b1;
+    for (int k = 0; k < KEYS; k++) begin
+      logic [2:0] gained;
+      logic [1:0] sent;
+
+      gained = '0;
+      sent   = '0;
+      for (int e = 0; e < 2; e++) begin
+        if (evt_mine[e] && (evt_key[e] == KEY_W'(k))) begin
+          gained = gained + 1'b1;
+        end
       end
-    end
-    for (int l = 0; l < LANES; l++) begin
-      if (i_error_valid[l]) begin
-        pending_nxt[key_of(i_error_host[l], i_error_lat[l])] =
-            pending_nxt[key_of(i_error_host[l], i_error_lat[l])] + 1'b1;
+      for (int l = 0; l < LANES; l++) begin
+        if (error_valid_r[l] && (error_key_r[l] == KEY_W'(k))) begin
+          gained = gained + 1'b1;
+        end
+        if (o_return_push[l] && return_grant[l][k]) begin
+          sent = sent + 1'b1;
+        end
       end
-    end
-    for (int l = 0; l < LANES; l++) begin
-      if (o_return_push[l]) begin
-        pending_nxt[return_key[l]] = pending_nxt[return_key[l]] - 1'b1;
-      end
+      pending_nxt[k] = pending_r[k] + COUNT_W'(gained) - COUNT_W'(sent);
     end
     if (i_flush) begin
       pending_nxt = i_open_start ? advertise : '0;
     end
   end
 
+  // The primary lane asks for every counter that holds a credit, the other
+  // lane only for those holding two.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pending_r     <= '0;
-      pending_one_r <= '0;
-      pending_two_r <= '0;
+      pending_r    <= '0;
+      return_req_r <= '0;
     end else begin
       pending_r <= pending_nxt;
-      for (int k = 0; k < KEYS; k++) begin
-        pending_one_r[k] <= (pending_nxt[k] != '0);
-        pending_two_r[k] <= (pending_nxt[k] > COUNT_W'(1));
+      for (int l = 0; l < LANES; l++) begin
+        for (int k = 0; k < KEYS; k++) begin
+          return_req_r[l][k] <= ((LANES == 1) || (primary_nxt == 1'(l))) ?
+              (pending_nxt[k] != '0) : (pending_nxt[k] > COUNT_W'(1));
+        end
       end
     end
   end
 
   // ---- Response credits ----
+  // The grants from the host arrive early and are added first. The takes come
+  // late from the response pick, so the counter and each lane's view choose
+  // among values prepared for zero, one or two takes.
   logic [HOSTS-1:0][RSP_CREDIT_W-1:0] rsp_credit_r;
   logic [HOSTS-1:0][RSP_CREDIT_W-1:0] rsp_credit_nxt;
-  logic [HOSTS-1:0]                   rsp_one_r;
-  logic [HOSTS-1:0]                   rsp_two_r;
+  logic [HOSTS-1:0][RSP_CREDIT_W-1:0] granted;
+  logic [HOSTS-1:0][             1:0] taken;
+  logic [LANES-1:0][       HOSTS-1:0] rsp_ok_r;
 
   always_comb begin
     rsp_credit_nxt = rsp_credit_r;
@@ -252,10 +287,20 @@ module epm_host_credit
         rsp_credit_nxt[i_rsp_credit_host[l]] = rsp_credit_nxt[i_rsp_credit_host[l]] + 1'b1;
       end
     end
-    for (int l = 0; l < LANES; l++) begin
-      if (i_rsp_take_valid[l]) begin
-        rsp_credit_nxt[i_rsp_take_host[l]] = rsp_credit_nxt[i_rsp_take_host[l]] - 1'b1;
+    granted = rsp_credit_nxt;
+
+    for (int h = 0; h < HOSTS; h++) begin
+      taken[h] = '0;
+      for (int l = 0; l < LANES; l++) begin
+        if (i_rsp_take_valid[l] && (i_rsp_take_host[l] == HOST_W'(h))) begin
+          taken[h] = taken[h] + 1'b1;
+        end
       end
+      unique case (taken[h])
+        2'd0:    rsp_credit_nxt[h] = granted[h];
+        2'd1:    rsp_credit_nxt[h] = granted[h] - RSP_CREDIT_W'(1);
+        default: rsp_credit_nxt[h] = granted[h] - RSP_CREDIT_W'(2);
+      endcase
     end
     if (i_flush) begin
       rsp_credit_nxt = '0;
@@ -265,20 +310,19 @@ module epm_host_credit
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rsp_credit_r <= '0;
-      rsp_one_r    <= '0;
-      rsp_two_r    <= '0;
+      rsp_ok_r     <= '0;
     end else begin
       rsp_credit_r <= rsp_credit_nxt;
-      for (int h = 0; h < HOSTS; h++) begin
-        rsp_one_r[h] <= (rsp_credit_nxt[h] != '0);
-        rsp_two_r[h] <= (rsp_credit_nxt[h] > RSP_CREDIT_W'(1));
+      for (int l = 0; l < LANES; l++) begin
+        for (int h = 0; h < HOSTS; h++) begin
+          rsp_ok_r[l][h] <= ((LANES == 1) || (primary_nxt == 1'(l))) ?
+              (rsp_credit_nxt[h] != '0) : (rsp_credit_nxt[h] > RSP_CREDIT_W'(1));
+        end
       end
     end
   end
 
-  for (genvar l = 0; l < LANES; l++) begin : g_rsp_view
-    assign o_rsp_credit_ok[l] = ((LANES == 1) || (primary_r == 1'(l))) ? rsp_one_r : rsp_two_r;
-  end
+  assign o_rsp_credit_ok = rsp_ok_r;
 
   // ---- Inputs not used by every build ----
   logic unused_inputs;
