@@ -62,7 +62,7 @@ export ABC_CLOCK_PERIOD_IN_PS = 1667
 
 # ---- Synthesis ----
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS         = -noabc
+export SYNTH_ARGS         = -noabc $(if $(filter $(EPM_BUILD)/$(EPM_UNIT),$(NOSHARE_DESIGNS)),-noshare)
 export ADDER_MAP_FILE    :=
 
 # ABC's speed script ran past 40 minutes on the extent manager (128,000
@@ -72,19 +72,32 @@ export ADDER_MAP_FILE    :=
 ABC_AREA_UNITS    := extent_mgr tracker host_port
 export ABC_AREA    = $(if $(filter $(EPM_UNIT),$(ABC_AREA_UNITS)),1,0)
 
+# Yosys's SAT-based resource sharing ran for over 15 minutes on the flat
+# switched QoS unit without finishing, and with sharing skipped the flat run
+# spent over ten minutes merging the pool header flops into memory read
+# ports. That unit is therefore synthesized by module, and sharing is skipped
+# in the pass over the kept modules. Sharing only merges operators behind a
+# multiplexer to save area, so the netlist holds the same logic.
+NOSHARE_DESIGNS := switched/qos
+
 # These designs are synthesized hierarchically, so ABC maps every large
 # module alone. As one flat module of 128,000 gates the extent manager did not
 # finish ABC's area script within 40 minutes, while its clear engine alone
 # (72,000 gates) finished in five. The switched host port also ran past 40
 # minutes flat.
-HIER_DESIGNS              := direct/extent_mgr direct/tracker switched/tracker switched/host_port
+HIER_DESIGNS              := direct/extent_mgr direct/tracker switched/tracker switched/host_port \
+                             switched/qos
 export SYNTH_HIERARCHICAL  = $(if $(filter $(EPM_BUILD)/$(EPM_UNIT),$(HIER_DESIGNS)),1,0)
 
 # The host-port clock-crossing FIFOs keep eight messages of up to 569 bits in
 # flops, because the reading side takes data straight from flops written in
-# the other clock domain. The flow counts them as memories, so its limit is
-# raised to 4,608 bits. Every RAM still goes to macros past 4,096 bits.
-export SYNTH_MEMORY_MAX_BITS = 4608
+# the other clock domain. The switched QoS pool keeps 64 headers of 92 bits
+# (5,888) in flops, because every header is read at once and each compares
+# its own extent with a released one. The flow counts both as memories, so its
+# limit is raised to 4,608 bits, and to 5,888 where the switched pool is
+# synthesized. Every RAM still goes to macros past 4,096 bits.
+MEMORY_WIDE_DESIGNS         := switched/qos switched/
+export SYNTH_MEMORY_MAX_BITS = $(if $(filter $(EPM_BUILD)/$(EPM_UNIT),$(MEMORY_WIDE_DESIGNS)),5888,4608)
 
 # ---- Register-file macros ----
 EPM_MACROS := fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
