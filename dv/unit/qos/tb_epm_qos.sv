@@ -6,18 +6,24 @@ module tb_epm_qos #(
     parameter bit SWITCHED = 1'b0
 );
   import epm_pkg::*;
+  import epm_tb_util_pkg::*;
 
   localparam int NLANES = SWITCHED ? 2 : 4;
   localparam int NHOSTS = SWITCHED ? MAX_HOSTS : NLANES;
   localparam int SC = SUBCHANNELS;
   localparam int BANK_SLOTS = 32;
   localparam int STALL_LIMIT = 4000;
+  localparam int FAILURE_LIMIT = 20;
+  localparam longint WATCHDOG_TIME = 64'd300_000 * 10;
+  localparam int unsigned DEFAULT_SEED = 32'd1;
 
   // ---- Clock and reset ----
   logic clk = 1'b0;
   logic rst_n = 1'b0;
 
   always #5 clk = !clk;
+
+  initial watchdog("tb_epm_qos", WATCHDOG_TIME);
 
   // ---- DUT ----
   epm_qos_host_t   [  MAX_HOSTS-1:0]             qos_host;
@@ -126,6 +132,7 @@ module tb_epm_qos #(
   bit                              demand_responder;
 
   // ---- Test state ----
+  epm_rng                          rng;
   int unsigned                     cycle = 0;
   int unsigned                     last_grant = 0;
   int                              next_id = 1;
@@ -176,14 +183,16 @@ module tb_epm_qos #(
   int lat_delays[$];
   int two_grant_cycles;
 
+  // The monitor checks every cycle. The run stops after FAILURE_LIMIT
+  // failures to keep a broken unit from printing a line a cycle.
   task automatic fail(string message);
-    $display("cycle %0d (%s): %s", cycle, phase, message);
-    $fatal(1, "tb_epm_qos: check failed");
+    epm_tb_util_pkg::fail($sformatf("cycle %0d (%s): %s", cycle, phase, message));
+    if (failures >= FAILURE_LIMIT) finish_test();
   endtask
 
   function automatic epm_line_t random_line();
     epm_line_t value;
-    for (int w = 0; w < LINE_BITS / 32; w++) value[w*32+:32] = $urandom;
+    for (int w = 0; w < LINE_BITS / 32; w++) value[w*32+:32] = rng.next();
     return value;
   endfunction
 
@@ -247,7 +256,7 @@ module tb_epm_qos #(
       is_shot         = (shot_lane[lane] != 0);
       shot_lane[lane] = 0;
       if (lane_flush[lane]) continue;
-      if (!is_shot && (!lane_enable[lane] || $urandom_range(99) >= arrival_pct)) continue;
+      if (!is_shot && (!lane_enable[lane] || !rng.chance(32'(arrival_pct)))) continue;
       if (SWITCHED && lane_slots[lane] >= BANK_SLOTS) continue;
 
       if (SWITCHED) begin
@@ -255,16 +264,16 @@ module tb_epm_qos #(
         enabled.delete();
         for (int h = 0; h < NHOSTS; h++) if (host_enable[h]) enabled.push_back(h);
         if (enabled.size() == 0) continue;
-        host = enabled[$urandom_range(enabled.size()-1)];
+        host = enabled[rng.below(32'(enabled.size()))];
       end else begin
         host = lane;
       end
       if (!is_shot && !host_enable[host]) continue;
-      cls = ($urandom_range(99) < lat_pct) ? CLASS_LAT : CLASS_BW;
+      cls = rng.chance(32'(lat_pct)) ? CLASS_LAT : CLASS_BW;
       if (host_lat_only[host]) cls = CLASS_LAT;
       if (host_bw_only[host]) cls = CLASS_BW;
-      is_write = ($urandom_range(99) < write_pct);
-      do sc = $urandom_range(SC - 1); while (!sc_mask[sc]);
+      is_write = rng.chance(32'(write_pct));
+      do sc = rng.range(0, SC - 1); while (!sc_mask[sc]);
       if (host_sc[host] >= 0) sc = host_sc[host];
       if (is_shot) begin
         host     = SWITCHED ? shot_host[lane] : lane;
@@ -304,13 +313,13 @@ module tb_epm_qos #(
       r.fields.tag       = epm_tag_t'(tag);
       r.fields.sc        = 2'(sc);
       r.fields.dram.row  = 17'(r.id);
-      r.fields.dram.col  = 6'($urandom);
+      r.fields.dram.col  = 6'(rng.next());
       r.fields.extent    = 9'(100 + host);
-      r.fields.region    = 12'($urandom_range(7));
-      r.held             = r.is_write && ($urandom_range(99) < uncleared_pct);
+      r.fields.region    = 12'(rng.range(0, 7));
+      r.held             = r.is_write && rng.chance(32'(uncleared_pct));
       r.fields.uncleared = r.held;
       // A read of the line of the last write of its host and class
-      if (!r.is_write && last_write[host][cls] != null && $urandom_range(99) < same_line_pct) begin
+      if (!r.is_write && last_write[host][cls] != null && rng.chance(32'(same_line_pct))) begin
         r.fields.sc   = last_write[host][cls].fields.sc;
         r.fields.dram = last_write[host][cls].fields.dram;
       end
@@ -327,8 +336,8 @@ module tb_epm_qos #(
       req_data[lane]  = r.data;
       // The direct build ignores the message's host and lane fields
       if (!SWITCHED) begin
-        req[lane].host = epm_host_t'($urandom);
-        req[lane].lane = epm_lane_t'($urandom);
+        req[lane].host = epm_host_t'(rng.next());
+        req[lane].lane = epm_lane_t'(rng.next());
       end
     end
   endtask
@@ -348,7 +357,7 @@ module tb_epm_qos #(
       clr_req          = '0;
       clr_req.source   = SRC_CLEAR;
       clr_req.is_write = 1'b1;
-      clr_req.sc       = 2'($urandom_range(SC - 1));
+      clr_req.sc       = 2'(rng.range(0, SC - 1));
       clr_req.dram.row = 17'(clear_serial);
       clear_serial++;
       clr_req.extent = 9'd300;
@@ -358,8 +367,8 @@ module tb_epm_qos #(
       scrub_valid        = scrub_source_on;
       scrub_req          = '0;
       scrub_req.source   = SRC_SCRUB;
-      scrub_req.is_write = $urandom_range(1);
-      scrub_req.sc       = 2'($urandom_range(SC - 1));
+      scrub_req.is_write = rng.chance(50);
+      scrub_req.sc       = 2'(rng.range(0, SC - 1));
       scrub_req.dram.row = 17'(scrub_serial);
       scrub_serial++;
       scrub_data = scrub_req.is_write ? random_line() : '0;
@@ -404,15 +413,15 @@ module tb_epm_qos #(
     // The clear engine answers a demand a few cycles later, and reports other
     // regions, never used by the held writes, as its walk passes them
     clear_done = '0;
-    if (demand_responder && $urandom_range(9) == 0) begin
+    if (demand_responder && rng.below(10) == 0) begin
       clear_done.valid = 1'b1;
-      clear_done.extent = 9'(100 + $urandom_range(1));
-      clear_done.region = (clear_done.extent == 9'd100) ? 12'(8 + $urandom_range(7)) :
-          12'($urandom_range(7));
+      clear_done.extent = 9'(100 + rng.range(0, 1));
+      clear_done.region = (clear_done.extent == 9'd100) ? 12'(8 + rng.range(0, 7)) :
+          12'(rng.range(0, 7));
     end
     if (demand_responder && demand.valid) begin
       if (demand_reply_due < 0) begin
-        demand_reply_due = int'(cycle) + $urandom_range(2, 8);
+        demand_reply_due = int'(cycle) + rng.range(2, 8);
         demand_seen      = demand;
       end else if (int'(cycle) >= demand_reply_due) begin
         clear_done       = demand_seen;
@@ -533,7 +542,7 @@ module tb_epm_qos #(
         end
         free_model_read[sc]--;
       end
-      free_due.push_back(int'(cycle) + $urandom_range(free_min, free_max));
+      free_due.push_back(int'(cycle) + rng.range(free_min, free_max));
       free_sc.push_back(sc);
       free_write_kind.push_back(got.is_write);
 
@@ -597,9 +606,9 @@ module tb_epm_qos #(
               ) > int'(qos_host[host].read_limit)) begin
             fail($sformatf("host %0d over its outstanding-read limit", host));
           end
-          retire_due.push_back(int'(cycle) + $urandom_range(retire_min, retire_max));
+          retire_due.push_back(int'(cycle) + rng.range(retire_min, retire_max));
           retire_host.push_back(host);
-          retire_lane.push_back(($urandom_range(3) == 0) ? -1 - $urandom_range(5) : r.lane);
+          retire_lane.push_back(rng.chance(25) ? -1 - rng.range(0, 5) : r.lane);
         end
         granted[host][r.cls]++;
         grants_of_host[host]++;
@@ -645,8 +654,10 @@ module tb_epm_qos #(
       lane_slots[credit_evt[k].lane]--;
     end
 
-    if (int'(cycle - last_grant) > STALL_LIMIT && work_waiting())
+    if (int'(cycle - last_grant) > STALL_LIMIT && work_waiting()) begin
       fail("no admission for too long (watchdog)");
+      finish_test();
+    end
   endtask
 
   function automatic bit work_waiting();
@@ -686,7 +697,11 @@ module tb_epm_qos #(
   // ---- Lane flush ----
   // Every queued request of the lane's hosts is dropped, with no grant and no
   // credit, and the port starts again with its full credits.
+  // The flush is driven between edges, as the arrivals are. Driven at an
+  // edge it raced the monitor, which then counted a grant of the cycle before
+  // for a request that the flush had already dropped.
   task automatic start_flush(int lane);
+    @(negedge clk);
     for (int l = 0; l < NLANES; l++) begin
       if (SWITCHED || l == lane) lane_flush[l] = 1'b1;
     end
@@ -709,6 +724,7 @@ module tb_epm_qos #(
   endtask
 
   task automatic end_flush();
+    @(negedge clk);
     lane_flush = '0;
   endtask
 
@@ -744,15 +760,15 @@ module tb_epm_qos #(
 
   // ---- Sequence ----
   initial begin
-    int seed;
+    int unsigned seed;
     int mark;
     int grants_before;
     int expected;
     int held_read;
     int held_write;
 
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    if (!$value$plusargs("seed=%d", seed)) seed = DEFAULT_SEED;
+    rng = new(seed);
 
     default_settings();
     foreach (host_sc[host]) host_sc[host] = -1;
@@ -813,9 +829,9 @@ module tb_epm_qos #(
     retire_max = 10;
     for (int i = 0; i < 40; i++) begin
       int lane;
-      lane = $urandom_range(NLANES - 1);
-      shot(lane, SWITCHED ? $urandom_range(NHOSTS - 1) : lane, $urandom_range(1), 1'b0,
-           $urandom_range(SC - 1));
+      lane = rng.range(0, NLANES - 1);
+      shot(lane, SWITCHED ? rng.range(0, NHOSTS - 1) : lane, rng.range(0, 1), 1'b0,
+           rng.range(0, SC - 1));
       wait_cycles(12);
     end
     if (count_delays(1) != 40 || first_grant_delay.size() != 40)
@@ -823,9 +839,9 @@ module tb_epm_qos #(
     first_grant_delay.delete();
     for (int i = 0; i < 20; i++) begin
       int lane;
-      lane = $urandom_range(NLANES - 1);
-      shot(lane, SWITCHED ? $urandom_range(NHOSTS - 1) : lane, $urandom_range(1), 1'b1,
-           $urandom_range(SC - 1));
+      lane = rng.range(0, NLANES - 1);
+      shot(lane, SWITCHED ? rng.range(0, NHOSTS - 1) : lane, rng.range(0, 1), 1'b1,
+           rng.range(0, SC - 1));
       wait_cycles(12);
     end
     if (count_delays(3) != 20) fail("idle writes did not take three cycles");
@@ -849,20 +865,20 @@ module tb_epm_qos #(
     mark = int'(cycle);
     while (int'(cycle) < mark + 30000) begin
       wait_cycles(1);
-      if ($urandom_range(1999) == 0) begin
+      if (rng.below(2000) == 0) begin
         int lane;
-        lane = $urandom_range(NLANES - 1);
+        lane = rng.range(0, NLANES - 1);
         start_flush(lane);
-        wait_cycles($urandom_range(1, 12));
+        wait_cycles(rng.range(1, 12));
         end_flush();
       end
-      if ($urandom_range(4999) == 0) begin
+      if (rng.below(5000) == 0) begin
         @(negedge clk);
-        qos_global.rsv_read  = 5'($urandom_range(8));
-        qos_global.rsv_write = 5'($urandom_range(8));
+        qos_global.rsv_read  = 5'(rng.range(0, 8));
+        qos_global.rsv_write = 5'(rng.range(0, 8));
       end
     end
-    if (two_grant_cycles < 1000) fail("random traffic rarely admitted two requests a cycle");
+    check_stimulus("cycles with two admissions", two_grant_cycles, 1000);
     drain(5000);
     default_settings();
 
@@ -889,7 +905,7 @@ module tb_epm_qos #(
     lat_delays.delete();
     for (int i = 0; i < 50; i++) begin
       shot(NLANES - 1, 1, CLASS_LAT, 1'b0, 0);
-      wait_cycles($urandom_range(8, 20));
+      wait_cycles(rng.range(8, 20));
     end
     if (lat_delays.size() != 50) fail("latency reads lost behind the bandwidth backlog");
     foreach (lat_delays[i]) begin
@@ -1022,7 +1038,7 @@ module tb_epm_qos #(
     mark = grants_total;
     wait_cycles(6000);
     if (cleared.size() < 20) fail("held writes raised too few demands");
-    if (reads_past_park == 0) fail("no read passed a parked write");
+    check_stimulus("reads past a parked write", reads_past_park, 1);
     $display("tb_epm_qos: %0d reads passed a parked write", reads_past_park);
     drain(5000);
 
@@ -1292,8 +1308,7 @@ module tb_epm_qos #(
     $display(
         "tb_epm_qos: %0d grants (%0d latency, %0d bandwidth, %0d bypass, %0d clear, %0d scrub)",
         grants_total, grants_lat, grants_bw, bypass_grants, clear_grants, scrub_grants);
-    $display("TEST PASSED");
-    $finish;
+    finish_test();
   end
 
 endmodule
