@@ -31,6 +31,11 @@ package epm_env_pkg;
   // Core cycles without a RD or a nonzero write beat that end a quiet wait
   localparam int QUIET_DRAM_CYCLES = 64;
 
+  // Core cycles a test runs on after it is quiet, so that a duplicate
+  // response still reaches the scoreboard. A full response buffer drains in
+  // 128 host cycles, about 154 core cycles.
+  localparam int FINISH_TAIL_CYCLES = 256;
+
   // Regions that traffic and the background clear leave alone in a run of
   // under two million cycles, used for lines of other owners
   localparam int QUIET_REGION = 2048;
@@ -446,7 +451,7 @@ package epm_env_pkg;
     endfunction
 
     // Final invariants, then the verdict
-    task finish(input int drain_cycles = 4000);
+    task finish(input int drain_cycles = FINISH_TAIL_CYCLES);
       int compared;
       int skipped;
       longint unsigned violations;
