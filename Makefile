@@ -87,8 +87,16 @@ DV_BIND := dv/cover/epm_cover_host.sv dv/cover/epm_cover_core.sv dv/cover/epm_co
 direct_SRCS   += $(DV_BIND)
 switched_SRCS += $(DV_BIND)
 
+# The longest runs start first, so that make -j does not end on one of them
+LONG_TESTS := direct_lat_load_same_bank direct_lat_load_hot direct_lat_load_all_bank \
+              switched_lat_load_same_bank switched_lat_load_all_bank direct_histogram \
+              switched_histogram direct_extent_traffic_garnet switched_extent_traffic_jade \
+              direct_bandwidth direct_bandwidth_mixed
+TOP_ORDER  := $(filter $(TOP_TESTS),$(LONG_TESTS)) $(filter-out $(LONG_TESTS),$(TOP_TESTS))
+
 UNIT_RESULTS := $(patsubst %,$(RESULTS)/%.result,$(UNIT_TESTS))
-TOP_RESULTS  := $(patsubst %,$(RESULTS)/%.result,$(TOP_TESTS))
+TOP_RESULTS  := $(patsubst %,$(RESULTS)/%.result,$(TOP_ORDER))
+TOP_BINARIES := $(foreach b,$(TOP_BUILDS),$(BUILD)/top/$(b)/V$($(b)_TB))
 
 # Unit tests with the same top, flags and sources share the binary of the
 # first of them.
@@ -141,7 +149,11 @@ $(foreach t,$(UNIT_TESTS),$(eval $(call run_rule,$(t),$(call unit_bin,$($(t)_UNI
 $(foreach t,$(TOP_TESTS),$(eval $(call run_rule,$(t),$(BUILD)/top/$($(t)_BUILD)/V$($($(t)_BUILD)_TB),$(BUILD)/top/$($(t)_BUILD))))
 
 unit: $(UNIT_RESULTS)
-top: $(TOP_RESULTS)
+
+# Each top-level build is listed ahead of the runs, so that the next build
+# starts as soon as the one before it ends instead of after the runs that
+# precede its own.
+top: $(TOP_BINARIES) $(TOP_RESULTS)
 
 test:
 	@rm -rf $(RESULTS)
