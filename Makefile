@@ -88,14 +88,16 @@ direct_SRCS   += $(DV_BIND)
 switched_SRCS += $(DV_BIND)
 
 # The longest runs start first, so that make -j does not end on one of them
-LONG_TESTS := direct_lat_load_same_bank direct_lat_load_hot direct_lat_load_all_bank \
-              switched_lat_load_same_bank switched_lat_load_all_bank direct_histogram \
-              switched_histogram direct_extent_traffic_garnet switched_extent_traffic_jade \
-              direct_bandwidth direct_bandwidth_mixed
-TOP_ORDER  := $(filter $(TOP_TESTS),$(LONG_TESTS)) $(filter-out $(LONG_TESTS),$(TOP_TESTS))
+LONG_TESTS := decode_clear_full switched_lat_load_same_bank switched_lat_load_all_bank \
+              switched_random_ember switched_reset_host direct_lat_load_hot direct_reset_core \
+              direct_lat_load_all_bank direct_corner_history_faw direct_lat_load_same_bank \
+              direct_bandwidth direct_bandwidth_mixed direct_reset_host direct_histogram \
+              switched_histogram switched_extent_traffic_jade direct_random_cobalt \
+              direct_random_dune direct_extent_traffic_garnet
+long_first  = $(filter $(1),$(LONG_TESTS)) $(filter-out $(LONG_TESTS),$(1))
 
-UNIT_RESULTS := $(patsubst %,$(RESULTS)/%.result,$(UNIT_TESTS))
-TOP_RESULTS  := $(patsubst %,$(RESULTS)/%.result,$(TOP_ORDER))
+UNIT_RESULTS := $(patsubst %,$(RESULTS)/%.result,$(call long_first,$(UNIT_TESTS)))
+TOP_RESULTS  := $(patsubst %,$(RESULTS)/%.result,$(call long_first,$(TOP_TESTS)))
 TOP_BINARIES := $(foreach b,$(TOP_BUILDS),$(BUILD)/top/$(b)/V$($(b)_TB))
 
 # Unit tests with the same top, flags and sources share the binary of the
@@ -139,32 +141,33 @@ TOP_BEFORE := $(BUILD)/top/$(1)/V$($(1)_TB)
 endef
 $(foreach b,$(TOP_BUILDS),$(eval $(call build_rule,$(b))))
 
-# Each run writes its result, its log and its coverage data
+# Each run writes its result, its log and its coverage data. Under make test
+# and make coverage every top-level run waits for every top-level build.
+# Make -j takes up a waiting run again only on its next pass over the list,
+# so a run whose build ended late would start after every run listed below
+# it, however long it is.
+RUN_AFTER_BUILDS ?=
 define run_rule
-$(RESULTS)/$(1).result: $(2)
+$(RESULTS)/$(1).result: $(2) | $(4)
 	@RESULTS=$(RESULTS) dv/run_test.sh $(1) "$$($(1)_XFAIL)" $(TEST_LIMIT) $(3).build.log \
 	  "$(2) $$($(1)_ARGS) +verilator+coverage+file+$(RESULTS)/$(1).dat"
 endef
 $(foreach t,$(UNIT_TESTS),$(eval $(call run_rule,$(t),$(call unit_bin,$($(t)_UNIT_BUILD)),$(BUILD)/unit/$($(t)_UNIT_BUILD))))
-$(foreach t,$(TOP_TESTS),$(eval $(call run_rule,$(t),$(BUILD)/top/$($(t)_BUILD)/V$($($(t)_BUILD)_TB),$(BUILD)/top/$($(t)_BUILD))))
+$(foreach t,$(TOP_TESTS),$(eval $(call run_rule,$(t),$(BUILD)/top/$($(t)_BUILD)/V$($($(t)_BUILD)_TB),$(BUILD)/top/$($(t)_BUILD),$(if $(RUN_AFTER_BUILDS),$(TOP_BINARIES)))))
 
 unit: $(UNIT_RESULTS)
-
-# Each top-level build is listed ahead of the runs, so that the next build
-# starts as soon as the one before it ends instead of after the runs that
-# precede its own.
 top: $(TOP_BINARIES) $(TOP_RESULTS)
 
 test:
 	@rm -rf $(RESULTS)
-	@$(MAKE) --no-print-directory -k -j $(JOBS) top unit || true
+	@$(MAKE) --no-print-directory -k -j $(JOBS) RUN_AFTER_BUILDS=1 top unit || true
 	@dv/summary.sh $(RESULTS) $(UNIT_TESTS) $(TOP_TESTS)
 
 # ---- Coverage ----
 # Merges the coverage data of the test runs. Tests without a current result
 # run first, and a run that ended without data is listed.
 coverage:
-	@$(MAKE) --no-print-directory -k -j $(JOBS) top unit || true
+	@$(MAKE) --no-print-directory -k -j $(JOBS) RUN_AFTER_BUILDS=1 top unit || true
 	@for t in $(UNIT_TESTS) $(TOP_TESTS); do \
 	  [ -s $(RESULTS)/$$t.dat ] || echo "coverage: no data from $$t"; \
 	done
