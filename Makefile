@@ -9,7 +9,12 @@ VERILATOR  ?= verilator
 SLANG      ?= slang
 YOSYS      ?= yosys
 JOBS       ?= $(shell nproc)
-TEST_LIMIT ?= 900
+
+# Wall-clock limit of one run, a guard against a hung run only, since every
+# testbench has its own cycle watchdog. The longest runs took 250 CPU-seconds
+# and more than 750 seconds on a loaded machine, and on two cores they share
+# the machine with elaboration and the proofs.
+TEST_LIMIT ?= 1800
 
 # The C++ compiles of every build go through ccache where it is installed,
 # so the Verilator runtime is compiled once and unchanged files are reused.
