@@ -36,6 +36,13 @@ package epm_env_pkg;
   // 128 host cycles, about 154 core cycles.
   localparam int FINISH_TAIL_CYCLES = 256;
 
+  // A posted write can still wait in its scheduler queue after quiet, behind
+  // zero writes of the background clear, which do not end a quiet wait. The
+  // end of a test polls the DRAM image until it matches the model, for at
+  // most IMAGE_WAIT_CYCLES after quiet.
+  localparam int IMAGE_WAIT_CYCLES = 4000;
+  localparam int IMAGE_POLL_CYCLES = 64;
+
   // Regions that traffic and the background clear leave alone in a run of
   // under two million cycles, used for lines of other owners
   localparam int QUIET_REGION = 2048;
@@ -455,8 +462,15 @@ package epm_env_pkg;
       int compared;
       int skipped;
       longint unsigned violations;
+      int waited;
       wait_quiet();
       wait_cycles(drain_cycles);
+      waited = drain_cycles;
+      while (waited < IMAGE_WAIT_CYCLES &&
+             sb.check_image($realtime, compared, skipped, 1'b0) != 0) begin
+        wait_cycles(IMAGE_POLL_CYCLES);
+        waited += IMAGE_POLL_CYCLES;
+      end
       for (int port = 0; port < ports; port++) begin
         if (agents[port].tags_in_use != 0) begin
           epm_log::error($sformatf("port %0d: %0d tags still in use", port, agents[port].tags_in_use));
@@ -469,11 +483,11 @@ package epm_env_pkg;
         end
       end
       void'(sb.check_sentinels());
-      sb.check_image($realtime, compared, skipped);
+      void'(sb.check_image($realtime, compared, skipped));
       print_statistics();
       epm_log::info(sb.hints.summary());
-      epm_log::info($sformatf("%0d sentinel lines checked, %0d written lines compared with the DRAM image, %0d left out with more than one legal value",
-                              sb.sentinels.size(), compared, skipped));
+      epm_log::info($sformatf("%0d sentinel lines checked, %0d written lines compared with the DRAM image %0d cycles after quiet, %0d left out with more than one legal value",
+                              sb.sentinels.size(), compared, waited, skipped));
       if (epm_log::errors != 0) $fatal(1, "%s failed with %0d errors", test_name, epm_log::errors);
       $display("TEST PASSED");
       $finish;

@@ -732,13 +732,17 @@ package epm_scoreboard_pkg;
 
     // Data bits of every line whose final host write is decided. Lines that
     // only ever held the clear are left out, since the background clear may
-    // not have reached them.
-    function void check_image(input realtime now, output int compared, output int skipped);
+    // not have reached them. Returns the number of lines that differ, each
+    // reported as an error when report is set.
+    function int check_image(input realtime now, output int compared, output int skipped,
+                             input bit report = 1'b1);
       epm_dline_t keys[$];
       epm_line_t  value;
       epm_line_t  stored;
+      int         differ;
       compared = 0;
       skipped  = 0;
+      differ   = 0;
       model.written_lines(keys);
       foreach (keys[index]) begin
         if (poisoned.exists(keys[index]) || corrupted.exists(keys[index])) continue;
@@ -750,10 +754,14 @@ package epm_scoreboard_pkg;
         stored = burst_data(backdoor.peek(int'(dline_sc(keys[index])), dline_dram(keys[index])));
         compared++;
         if (stored != value) begin
-          epm_log::error($sformatf("DRAM image of %s differs from the model%s",
-                                   dline_text(keys[index]), describe_data(stored, '{value})));
+          differ++;
+          if (report) begin
+            epm_log::error($sformatf("DRAM image of %s differs from the model%s",
+                                     dline_text(keys[index]), describe_data(stored, '{value})));
+          end
         end
       end
+      return differ;
     endfunction
 
     // ========================================================================
