@@ -20,7 +20,8 @@ module epm_ddr5_model
     output epm_phy_beats_t         o_rddata,
     output logic             [7:0] o_rddata_valid,
     input  epm_timing_t            i_timing,
-    input  epm_refresh_cfg_t       i_refresh
+    input  epm_refresh_cfg_t       i_refresh,
+    input  logic                   i_temp_hot
 );
 
   // ==========================================================================
@@ -59,6 +60,7 @@ module epm_ddr5_model
     epm_timing_t timing_in;
     /* verilator lint_on UNUSEDSIGNAL */
     epm_refresh_cfg_t refresh_in;
+    logic hot_in;
 
     // Read data, driven this cycle and next. The module reads the next
     // cycle's beats, which lint does not see.
@@ -799,11 +801,18 @@ module epm_ddr5_model
       end
       refresh_active    = 1'b1;
       refresh_same_bank = refresh_in.same_bank;
-      refresh_due       = now + longint'(refresh_in.t_refi);
+      refresh_due       = now + refresh_window();
       for (int rank = 0; rank < RANKS; rank++) begin
         owed_ab[rank] = 0;
         for (int index = 0; index < BANKS_PER_BG; index++) owed_sb[rank][index] = 0;
       end
+    endfunction
+
+    // A hot device needs refresh at twice the rate. The flag is taken at
+    // each boundary, since a change acts from the next window on.
+    function longint refresh_window();
+      if (refresh_in.t_refi == '0) return 1;
+      return hot_in ? longint'(refresh_in.t_refi) / 2 : longint'(refresh_in.t_refi);
     endfunction
 
     // A refresh issued at the boundary clock still counts for the interval
@@ -813,7 +822,7 @@ module epm_ddr5_model
     endfunction
 
     function void refresh_boundary();
-      refresh_due = refresh_due + ((refresh_in.t_refi == '0) ? 1 : longint'(refresh_in.t_refi));
+      refresh_due = refresh_due + refresh_window();
       for (int rank = 0; rank < RANKS; rank++) begin
         if (!refresh_same_bank) begin
           owed_ab[rank]++;
@@ -987,7 +996,8 @@ module epm_ddr5_model
 
     function void step(input logic rst_n, input epm_phy_slots_t cmd, input epm_phy_beats_t wrdata,
                        input logic [7:0] wrdata_en, input logic [7:0] rden,
-                       input epm_timing_t timing, input epm_refresh_cfg_t refresh);
+                       input epm_timing_t timing, input epm_refresh_cfg_t refresh,
+                       input logic hot);
       logic skip;
       rst_n_in         = rst_n;
       cmd_in           = cmd;
@@ -996,6 +1006,7 @@ module epm_ddr5_model
       rden_in          = rden;
       timing_in        = timing;
       refresh_in       = refresh;
+      hot_in           = hot;
       rddata_valid_now = rddata_valid_nxt;
       rddata_nxt       = '0;
       rddata_valid_nxt = '0;
@@ -1149,7 +1160,7 @@ module epm_ddr5_model
   initial device = new();
 
   always @(posedge i_clk) begin
-    device.step(i_rst_n, i_cmd, i_wrdata, i_wrdata_en, i_rden, i_timing, i_refresh);
+    device.step(i_rst_n, i_cmd, i_wrdata, i_wrdata_en, i_rden, i_timing, i_refresh, i_temp_hot);
     rddata_r       <= device.rddata_nxt;
     rddata_valid_r <= device.rddata_valid_nxt;
   end

@@ -35,6 +35,7 @@ module tb_epm_ddr5_model;
   logic             [7:0] rddata_valid;
   epm_timing_t            timing;
   epm_refresh_cfg_t       refresh;
+  logic                   temp_hot;
 
   // The second instance is only read through peek, so its bus stays idle.
   epm_phy_slots_t         idle_slots;
@@ -61,7 +62,8 @@ module tb_epm_ddr5_model;
       .o_rddata      (rddata),
       .o_rddata_valid(rddata_valid),
       .i_timing      (timing),
-      .i_refresh     (refresh)
+      .i_refresh     (refresh),
+      .i_temp_hot    (temp_hot)
   );
 
   epm_ddr5_model #(
@@ -77,7 +79,8 @@ module tb_epm_ddr5_model;
       .o_rddata      (fill_rddata),
       .o_rddata_valid(fill_rddata_valid),
       .i_timing      (timing),
-      .i_refresh     (idle_refresh)
+      .i_refresh     (idle_refresh),
+      .i_temp_hot    (1'b0)
   );
 
   // ==========================================================================
@@ -1276,6 +1279,32 @@ module tb_epm_ddr5_model;
     end_case(RULE_REF_LATE, 1);
   endtask
 
+  // Windows are T_REFI / 2 while the flag is up. Rank 0 keeps the cool rate
+  // and owes five at boundaries 10 and 11, and rank 1 keeps the hot rate.
+  task automatic case_refresh_hot();
+    temp_hot <= 1'b1;
+    start_refresh("all-bank refresh at the cool rate while hot", ref_refresh(1'b0));
+    for (int interval = 0; interval < 6; interval++) at(interval * T_REFI + T_REFI / 4, refab(0));
+    for (int interval = 0; interval < 12; interval++) begin
+      at(interval * T_REFI / 2 + T_REFI / 8, refab(1));
+    end
+    wait_clock(case_base + 6 * T_REFI - 200);
+    stop_refresh();
+    temp_hot <= 1'b0;
+    end_case(RULE_REF_LATE, 2);
+
+    temp_hot <= 1'b1;
+    start_refresh("all-bank refresh at the hot rate while hot", ref_refresh(1'b0));
+    for (int interval = 0; interval < 8; interval++) begin
+      at(interval * T_REFI / 2 + T_REFI / 4, refab(0));
+      at(interval * T_REFI / 2 + T_REFI / 4 + 800, refab(1));
+    end
+    wait_clock(case_base + 4 * T_REFI - 200);
+    stop_refresh();
+    temp_hot <= 1'b0;
+    end_legal();
+  endtask
+
   // ==========================================================================
   // Cases, reset
   // ==========================================================================
@@ -1383,6 +1412,7 @@ module tb_epm_ddr5_model;
     idle_refresh   = '0;
     timing         = ref_timing();
     refresh        = '0;
+    temp_hot       = 1'b0;
     cycle_index    = 0;
     case_number    = 0;
     expected_total = 0;
@@ -1415,6 +1445,7 @@ module tb_epm_ddr5_model;
     case_fill();
     case_refresh_normal();
     case_refresh_same_bank();
+    case_refresh_hot();
     case_reset();
     check_counters();
 

@@ -16,7 +16,8 @@ module epm_tb_dram
     output epm_phy_beats_t [SUBCHANNELS-1:0]            o_rddata,
     output logic [SUBCHANNELS-1:0][BEATS_PER_CYCLE-1:0] o_rddata_valid,
     input  epm_timing_t                                 i_timing,
-    input  epm_refresh_cfg_t                            i_refresh
+    input  epm_refresh_cfg_t                            i_refresh,
+    input  logic [1:0]                                  i_temp_hot
 );
 
   localparam string SC_NAME[SUBCHANNELS] = '{"sc0", "sc1", "sc2", "sc3"};
@@ -40,7 +41,8 @@ module epm_tb_dram
         .o_rddata      (o_rddata[sc]),
         .o_rddata_valid(o_rddata_valid[sc]),
         .i_timing      (i_timing),
-        .i_refresh     (i_refresh)
+        .i_refresh     (i_refresh),
+        .i_temp_hot    (i_temp_hot[sc/2])
     );
   end
 

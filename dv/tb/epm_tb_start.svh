@@ -16,7 +16,8 @@
       .o_rddata      (phy_rddata),
       .o_rddata_valid(phy_rddata_valid),
       .i_timing      (ctl.timing),
-      .i_refresh     (ctl.refresh)
+      .i_refresh     (ctl.refresh),
+      .i_temp_hot    (ctl.temp_hot)
   );
 
   // ==========================================================================
