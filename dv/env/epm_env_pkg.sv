@@ -339,9 +339,17 @@ package epm_env_pkg;
     // Core reset for a number of cycles; an APB read of ID is placed in the
     // first cycle after the reset ends.
     task core_reset(input int cycles);
+      core_reset_start();
+      wait_cycles(cycles);
+      core_reset_end();
+    endtask
+
+    task core_reset_start();
       @(ctl.core_cb);
       ctl.core_rst_n <= 1'b0;
-      wait_cycles(cycles);
+    endtask
+
+    task core_reset_end();
       wait_ports_down();
       sb.core_reset($realtime);
       fw.forget_shadows();

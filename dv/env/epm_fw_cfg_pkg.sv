@@ -92,11 +92,15 @@ package epm_fw_cfg_pkg;
     int            fwq_timeout;
     int            ext_timeout;
 
+    // Start of the last CTRL.ENABLE write that set the bit
+    realtime       enabled_at;
+
     function new(input epm_apb_agent apb, input epm_pool_model model);
       this.apb    = apb;
       this.model  = model;
       fwq_timeout = 20000;
       ext_timeout = 20000;
+      enabled_at  = 0.0;
       forget_shadows();
     endfunction
 
@@ -190,6 +194,7 @@ package epm_fw_cfg_pkg;
     endtask
 
     task enable(input bit on);
+      if (on) enabled_at = $realtime;
       apb.write(REG_CTRL, {31'h0, on});
     endtask
 

@@ -108,6 +108,8 @@ package epm_host_agent_pkg;
     int                 tags_in_use;
     epm_host_req        waiting     [LANES_MAX];
     epm_host_req        urgent      [$];
+    // Messages driven while the port is down, to show that none is taken
+    epm_host_req        probes      [$];
     bit                 paused;
     // Hosts that grant no response credits for now
     bit                 withhold    [MAX_HOSTS];
@@ -220,6 +222,7 @@ package epm_host_agent_pkg;
           vif[lane].cb.req_valid        <= 1'b0;
           vif[lane].cb.rsp_credit_valid <= 1'b0;
         end
+        if (probes.size() != 0) send_probe(probes.pop_front(), now);
         return;
       end
       if (!ready) begin
@@ -356,6 +359,28 @@ package epm_host_agent_pkg;
         if (tag_busy[host][tag] == 0) return tag;
       end
       return -1;
+    endfunction
+
+    // A probe holds no credit and marks no tag, so the scoreboard expects no
+    // response to it.
+    local function void send_probe(input epm_host_req req, input realtime now);
+      epm_req_msg_t msg;
+      int           lane;
+      lane          = (req.lane < 0) ? 0 : req.lane;
+      req.no_credit = 1'b1;
+      req.port      = port;
+      req.lane      = lane;
+      req.sent      = now;
+      if (direct && !req.keep_host) req.host = epm_host_t'(port);
+      msg.opcode = req.opcode;
+      msg.host   = req.host;
+      msg.tag    = epm_tag_t'(req.tag);
+      msg.cls    = req.cls;
+      msg.addr   = req.addr;
+      msg.data   = req.data;
+      vif[lane].cb.req_valid <= 1'b1;
+      vif[lane].cb.req_msg   <= msg;
+      sb.sent(port, lane, req);
     endfunction
 
     local function void send_request(input int lane, input realtime now);
