@@ -77,6 +77,15 @@ TOP_TESTS += switched_corner_reset_twice
 switched_corner_reset_twice_BUILD := switched
 switched_corner_reset_twice_ARGS  := +test=reset_twice +requests=2000 +verilator+seed+3304 $(TOP_RUN)
 
+# ---- Core and host-port resets overlapping ----
+TOP_TESTS += direct_corner_reset_overlap
+direct_corner_reset_overlap_BUILD := direct
+direct_corner_reset_overlap_ARGS  := +test=reset_overlap +requests=1500 +verilator+seed+3306 $(TOP_RUN)
+
+TOP_TESTS += switched_corner_reset_overlap
+switched_corner_reset_overlap_BUILD := switched
+switched_corner_reset_overlap_ARGS  := +test=reset_overlap +requests=1500 +verilator+seed+3307 $(TOP_RUN)
+
 # ---- Refresh ----
 TOP_TESTS += direct_corner_refresh_same_bank
 direct_corner_refresh_same_bank_BUILD := direct
@@ -166,3 +175,23 @@ direct_model_t5_ARGS  := +test=scrub +refresh=0 +verilator+seed+3705 $(TOP_RUN)
 TOP_TESTS += direct_model_e2
 direct_model_e2_BUILD := direct
 direct_model_e2_ARGS  := +test=model_e2 +refresh=0 +verilator+seed+3712 $(TOP_RUN)
+
+# ---- Refresh postponement above one window ----
+TOP_TESTS += direct_corner_refresh_postpone
+direct_corner_refresh_postpone_BUILD := direct
+direct_corner_refresh_postpone_ARGS  := +test=refresh_postpone +verilator+seed+3404 $(TOP_RUN)
+
+TOP_TESTS += direct_corner_refresh_postpone_hot
+direct_corner_refresh_postpone_hot_BUILD := direct
+direct_corner_refresh_postpone_hot_ARGS  := +test=refresh_postpone_hot +verilator+seed+3405 $(TOP_RUN)
+
+TOP_TESTS += direct_corner_refresh_steer
+direct_corner_refresh_steer_BUILD := direct
+direct_corner_refresh_steer_ARGS  := +test=refresh_steer +verilator+seed+3406 $(TOP_RUN)
+
+# ---- Aged row hits against an aged row miss (R4-2) ----
+# Known failure: the miss waits until the row hits stop
+TOP_TESTS += direct_corner_sched_age_hits
+direct_corner_sched_age_hits_BUILD := direct
+direct_corner_sched_age_hits_ARGS  := +test=sched_age_hits +refresh=0 +verilator+seed+3505 $(TOP_RUN)
+direct_corner_sched_age_hits_XFAIL := 1

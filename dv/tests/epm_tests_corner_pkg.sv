@@ -20,6 +20,12 @@ package epm_tests_corner_pkg;
   // Scrub counters, not yet in the register package
   localparam epm_apb_addr_t ERR_SCRUB_ADDR = 16'h0524;
 
+  // Section 12.4: a request that meets every grant condition and no other
+  // requester enters its queue at most this many core cycles after its
+  // message. A pick reaches the PHY two cycles later.
+  localparam int QUEUE_ENTRY_CYCLES = 14;
+  localparam int PICK_TO_PHY_CYCLES = 2;
+
   // ==========================================================================
   // PHY command record
   // ==========================================================================
@@ -1109,6 +1115,168 @@ package epm_tests_corner_pkg;
   endclass
 
   // ==========================================================================
+  // Core reset and host-port reset overlapping, in both orders
+  // ==========================================================================
+
+  // Round 0 puts a core reset inside a host-port reset, round 1 a host-port
+  // reset inside a core reset, and rounds 2 and 3 repeat them with a Release
+  // written just before. A probe message is driven while both domains are in
+  // reset, with the tag that the port's first request after the reset
+  // reuses, aimed at a sentinel line.
+  class epm_test_reset_overlap extends epm_tests_pkg::epm_test_random;
+    localparam int PROBE_REGION = QUIET_REGION + 100;
+
+    bit watching;
+
+    function new(input epm_env env);
+      super.new(env);
+      watching = 1'b0;
+    endfunction
+
+    // Once o_port_ready has fallen it stays low while the core or the
+    // port's host side is in reset. The fall itself may lag the reset by
+    // the port's synchronizers, whose depth is not specified.
+    local task watch_ready();
+      int lane;
+      bit fallen[DIRECT_PORTS];
+      foreach (fallen[port]) fallen[port] = 1'b0;
+      while (watching) begin
+        @(env.ctl.core_cb);
+        for (int port = 0; port < env.ports; port++) begin
+          lane = env.switched ? 0 : port;
+          if (env.lane_vif[lane].port_ready !== 1'b1) begin
+            fallen[port] = 1'b1;
+          end else if (fallen[port] && (env.ctl.core_rst_n !== 1'b1 ||
+                                        env.ctl.host_rst_n[port] !== 1'b1)) begin
+            epm_log::error($sformatf("port %0d: o_port_ready rose again with core reset %b and host reset %b",
+                                     port, !env.ctl.core_rst_n, !env.ctl.host_rst_n[port]));
+          end
+        end
+      end
+      for (int port = 0; port < env.ports; port++) begin
+        if (!fallen[port]) epm_log::error($sformatf("port %0d: o_port_ready never fell", port));
+      end
+    endtask
+
+    local task first_requests(input int probe_host, input int probe_tag);
+      epm_host_req   first;
+      epm_host_agent agent;
+      foreach (env.mem_hosts[index]) begin
+        first      = new(OPC_READ, CLASS_BW, haddr_make(UNIT_OWN, 0, 9));
+        first.host = epm_host_t'(mem(index));
+        first.lane = env.lane_of(mem(index));
+        if (mem(index) == probe_host) first.tag = probe_tag;
+        agent      = env.agent_of(mem(index));
+        agent.urgent.push_back(first);
+      end
+    endtask
+
+    local function epm_host_req probe(input int host, input int round, output int tag);
+      epm_host_req req;
+      epm_haddr_t  addr;
+      addr     = haddr_make(UNIT_OWN, PROBE_REGION + round, random.range(0, 1023));
+      tag      = random.range(0, TAGS - 1);
+      req      = new(OPC_WRITE, epm_class_e'(random.range(0, 1)), addr, random.line());
+      req.host = epm_host_t'(host);
+      req.lane = env.lane_of(host);
+      req.tag  = tag;
+      env.sb.add_sentinel(own_dline(host, addr), random, "line of a message sent during reset");
+      return req;
+    endfunction
+
+    local task release_start(input int host);
+      epm_extcmd_t command;
+      command.op     = EXTCMD_RELEASE;
+      command.clear  = 1'b0;
+      command.host   = epm_host_t'(host);
+      command.extent = epm_extent_id_t'(own_extent(host));
+      void'(env.model.command_start(command, $realtime));
+      env.apb.write(REG_EXT_CMD, {5'h0, 3'(EXTCMD_RELEASE), 4'h0, epm_host_t'(host), 7'h0,
+                                  epm_extent_id_t'(own_extent(host))});
+      env.wait_cycles(random.range(0, 20));
+    endtask
+
+    local task overlap(input int round);
+      epm_host_agent agent;
+      epm_host_req   message;
+      logic [31:0]   status;
+      int            host;
+      int            port;
+      int            tag;
+      bit            core_inside;
+      core_inside = (round % 2) == 0;
+      host        = mem(random.range(0, env.mem_hosts.size() - 1));
+      port        = env.agent_of(host).port;
+      agent       = env.agents[port];
+      message     = probe(host, round, tag);
+      epm_log::info($sformatf("round %0d: %s with %0d requests in flight%s", round,
+                              core_inside ? $sformatf("core reset inside the reset of host-port %0d", port) :
+                                            $sformatf("reset of host-port %0d inside a core reset", port),
+                              env.sb.outstanding, round >= 2 ? ", Release just written" : ""));
+      if (round >= 2) release_start(mem(1));
+
+      watching = 1'b1;
+      fork
+        watch_ready();
+      join_none
+      if (core_inside) begin
+        env.set_host_reset(port, 1'b0);
+        repeat (random.range(1, 6)) @(env.lane_vif[env.switched ? 0 : port].cb);
+        env.core_reset_start();
+        env.wait_cycles(random.range(2, 8));
+        agent.probes.push_back(message);
+        env.wait_cycles(random.range(4, 12));
+        env.core_reset_end();
+        env.wait_cycles(random.range(1, 40));
+        env.set_host_reset(port, 1'b1);
+      end else begin
+        env.core_reset_start();
+        env.wait_cycles(random.range(1, 6));
+        env.set_host_reset(port, 1'b0);
+        repeat (2) @(env.lane_vif[env.switched ? 0 : port].cb);
+        agent.probes.push_back(message);
+        env.wait_cycles(random.range(4, 12));
+        env.core_reset_end();
+        env.wait_cycles(random.range(1, 40));
+        env.set_host_reset(port, 1'b1);
+      end
+      env.wait_cycles(2);
+      watching = 1'b0;
+      if (agent.probes.size() != 0 || message.port < 0) begin
+        epm_log::error($sformatf("round %0d: the probe message was not driven during the reset", round));
+      end
+
+      // Core state as after a core reset alone
+      env.apb.read(REG_EXT_STATUS, status);
+      if (status[0] || status[7:4] != 4'h0) begin
+        epm_log::error($sformatf("round %0d: EXT_STATUS 0x%08h after the resets", round, status));
+      end
+      foreach (env.mem_hosts[index]) env.fw.check_extent(own_extent(mem(index)));
+
+      first_requests(host, tag);
+      env.configure();
+      env.wait_ports_ready();
+      env.wait_cycles(200);
+      for (int index = 0; index < env.ports; index++) begin
+        if (!env.agents[index].first_access_prompt()) begin
+          epm_log::error($sformatf("round %0d: port %0d did not take its first request with the first credit",
+                                   round, index));
+        end
+      end
+    endtask
+
+    virtual task run();
+      env.bring_up();
+      use_traffic();
+      for (int round = 0; round < 4; round++) begin
+        env.wait_cycles(random.range(1500, 3000));
+        overlap(round);
+      end
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
   // Refresh rate per bank index, with one channel hot
   // ==========================================================================
 
@@ -1330,7 +1498,7 @@ package epm_tests_corner_pkg;
   // responses only.
   class epm_test_sched_age extends epm_corner_test;
     localparam int FEED_DEPTH    = 12;
-    localparam int ENTRY_CYCLES  = 15;
+    localparam int ENTRY_CYCLES  = QUEUE_ENTRY_CYCLES + 1;
 
     bit          feeding;
     epm_host_req fed[$];
@@ -1446,23 +1614,120 @@ package epm_tests_corner_pkg;
   endclass
 
   // ==========================================================================
+  // Scheduler: aged row hits against an aged row miss
+  // ==========================================================================
+
+  // The stream keeps enough row hits to one bank in flight that each of them
+  // waits past RD_AGE_CAP, so aged hits are queued all the time, and a read
+  // of another host misses the row. The bound taken is (A + 1) * T_AGE from
+  // the moment the miss became aged, with A the aged requests queued ahead of
+  // it. A is counted from above as the stream reads sent before the miss
+  // could have entered its queue whose RD came after it could have aged.
+  // MIN_RATE 0 keeps aged zero writes out of subchannel 0.
+  class epm_test_sched_age_hits extends epm_test_sched_age;
+    localparam int HIT_DEPTH   = 24;
+    localparam int READ_CAP    = 32;
+    localparam int HOLD_CYCLES = 4000;
+
+    bit          streaming;
+    epm_host_req hits[$];
+
+    function new(input epm_env env);
+      super.new(env);
+    endfunction
+
+    // Columns in turn, so that no two reads in flight share a line and each
+    // RD is matched to its own read
+    local task stream();
+      epm_host_req open[$];
+      while (streaming) begin
+        for (int index = open.size() - 1; index >= 0; index--) begin
+          if (open[index].port >= 0 && req_item(open[index]) == null) open.delete(index);
+        end
+        if (open.size() < HIT_DEPTH) begin
+          open.push_back(send(mem(0), OPC_READ, CLASS_BW, bank_line(0, 0, 0, hits.size() % 64)));
+          hits.push_back(open[$]);
+        end
+        env.wait_cycles(1);
+      end
+    endtask
+
+    virtual task run();
+      epm_host_req miss;
+      realtime     issue;
+      realtime     hit_issue;
+      realtime     entered;
+      realtime     aged;
+      real         latency;
+      int          ahead;
+      int          aged_hits;
+      int          bound;
+      int          limit;
+      early_write(REG_SCHED1, {4'h0, 12'd1024, 4'h0, 12'(READ_CAP)});
+      early_write(REG_CLEAR_RATE, 32'h0);
+      use_queues();
+      env.agent_of(mem(0)).host_rsp_slots[mem(0)] = 40;
+      bring_up_early();
+      clear_regions(mem(0), '{0});
+      clear_regions(mem(1), '{0});
+      start_watch();
+      streaming = 1'b1;
+      fork
+        stream();
+      join_none
+      env.wait_cycles(400);
+
+      // Another row of the same bank, from the second host
+      miss = send(mem(1), OPC_READ, CLASS_BW, bank_line(0, 0, 0, 7));
+      wait_sent(miss);
+      for (int waited = 0; waited < HOLD_CYCLES && req_item(miss) != null; waited++) env.wait_cycles(1);
+      streaming = 1'b0;
+      wait_answer(miss);
+      wait_all();
+      stop_watch();
+
+      // Aged requests that can stand ahead of the miss, and the hits that aged
+      entered   = miss.sent + QUEUE_ENTRY_CYCLES * CORE_PERIOD_PS;
+      aged      = miss.sent + READ_CAP * CORE_PERIOD_PS;
+      ahead     = 0;
+      aged_hits = 0;
+      foreach (hits[index]) begin
+        if (hits[index].port < 0) continue;
+        hit_issue = first_cmd(CMD_RD, own_dram(mem(0), hits[index].addr), hits[index].sent);
+        if (hit_issue - hits[index].sent > (QUEUE_ENTRY_CYCLES + READ_CAP) * CORE_PERIOD_PS) aged_hits++;
+        if (hits[index].sent <= entered && hit_issue >= aged) ahead++;
+      end
+      bound   = age_bound();
+      limit   = QUEUE_ENTRY_CYCLES + READ_CAP + (ahead + 1) * bound;
+      issue   = first_cmd(CMD_RD, own_dram(mem(1), miss.addr), miss.sent);
+      latency = (issue - miss.sent) / CORE_PERIOD_PS;
+      epm_log::info($sformatf("row miss behind aged row hits: RD %.1f cycles after its message, limit %0d (entry %0d, RD_AGE_CAP %0d, at most %0d aged ahead, T_AGE %0d); %0d of %0d hits waited past the cap",
+                              latency, limit, QUEUE_ENTRY_CYCLES, READ_CAP, ahead, bound, aged_hits,
+                              hits.size()));
+      if (aged_hits < hits.size() / 2) epm_log::error("fewer than half of the row hits reached the age cap");
+      if (issue == NEVER) epm_log::error("the row miss never issued its RD");
+      else if (latency > real'(limit)) begin
+        epm_log::error($sformatf("aged row miss issued %.1f cycles after its message, limit %0d",
+                                 latency, limit));
+      end
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
   // Scheduler: page close
   // ==========================================================================
 
-  // Section 12.4 closes a row by auto-precharge when no other queued request
-  // hits it at the pick, so a row-hit stream keeps its page only while the
-  // next hit is already queued. An earlier version sent one read at a time and
-  // expected the adaptive timer to keep the row open, which that rule never
-  // allows. The test now checks the auto-precharge rule on a deep row-hit
-  // stream and on lone reads to alternating rows. The page timer is not reached
-  // by either stream.
+  // Section 12.4 closes a row by auto-precharge unless a queued request hits
+  // it, or the bank's page timeout is above PAGE_MIN. With ADAPTIVE at 0 and
+  // PAGE_MIN equal to PAGE_MAX the timeout never is, so a row-hit stream keeps
+  // its page only while the next hit is already queued. The test checks that
+  // rule on a deep row-hit stream and on lone reads to alternating rows.
   class epm_test_page_close extends epm_corner_test;
     localparam int HIT_READS   = 60;
     localparam int HIT_DEPTH   = 16;
     localparam int LONE_READS  = 30;
-    // A read is queued 14 cycles after its message (section 12.4), and its
-    // pick is two cycles ahead of the RD.
-    localparam int QUEUED_CYCLES = 16;
+    localparam int QUEUED_CYCLES = QUEUE_ENTRY_CYCLES + PICK_TO_PHY_CYCLES;
 
     function new(input epm_env env);
       super.new(env);
@@ -1487,7 +1752,7 @@ package epm_tests_corner_pkg;
       int             closed[2];
       int             acts[2];
       int             wrong;
-      early_write(REG_PAGE, {15'h0, 1'b1, 8'd64, 8'd8});
+      early_write(REG_PAGE, {15'h0, 1'b0, 8'd8, 8'd8});
       use_queues();
       bring_up_early();
       clear_regions(mem(0), '{0, 16});
@@ -1975,9 +2240,8 @@ package epm_tests_corner_pkg;
     localparam int WRITE_GAP    = 6;
     localparam int DRAIN_CYCLES = 150;
     localparam int SCHED_WRITES = 32;
-    // Writes sent and not yet queued: 14 cycles to the queue (section 12.4)
-    // at one write per WRITE_GAP cycles
-    localparam int ON_THE_WAY   = 3;
+    // Writes sent and not yet queued, at one write per WRITE_GAP cycles
+    localparam int ON_THE_WAY   = (QUEUE_ENTRY_CYCLES + WRITE_GAP - 1) / WRITE_GAP;
 
     function new(input epm_env env);
       super.new(env);
@@ -2123,6 +2387,271 @@ package epm_tests_corner_pkg;
   endclass
 
   // ==========================================================================
+  // Refresh postponement under latency-class load
+  // ==========================================================================
+
+  // Latency-class reads of one host keep bank index 0 (same-bank mode) or
+  // the whole rank (all-bank mode) of subchannel 0 rank 0 busy, so that its
+  // refresh is skipped until it turns urgent, while three hosts saturate
+  // every subchannel with the bandwidth class. Reads spread over two bank
+  // indices left each of them idle often enough for a normal REFsb, so the
+  // same-bank run loads one index only. The controller's window phase
+  // is not visible, so owed counts are bounded from both sides: after any
+  // refresh the count is at least zero and every span of n windows adds at
+  // least n, and since CTRL.ENABLE it can have earned at most one more than
+  // the whole windows that have passed.
+  class epm_test_refresh_postpone extends epm_corner_test;
+    localparam int LAT_DEPTH     = 8;
+    localparam int BW_PENDING    = 32;
+    // A latency read sent this many cycles before a refresh launch is queued
+    // at the refresh's pick, with a margin for the host clock
+    localparam int WAITING_CYCLES = QUEUE_ENTRY_CYCLES + PICK_TO_PHY_CYCLES + 4;
+    localparam longint NO_CLOCK   = 64'h7FFF_FFFF_FFFF_FFFF;
+
+    bit          same_bank;
+    bit          hot;
+    int          postpone;
+    int          windows;
+    int          lat_regions[$];
+    int          lat_banks  [$];
+    bit          feeding;
+    epm_host_req lat_reads  [$];
+    epm_host_req lat_open   [$];
+
+    // RD launches of subchannel 0 by line, in DRAM clocks
+    longint      rd_clocks[longint][$];
+
+    function new(input epm_env env, input bit same_bank, input bit hot);
+      super.new(env);
+      this.same_bank = same_bank;
+      this.hot       = hot;
+      postpone       = 4;
+      windows        = 16;
+    endfunction
+
+    static function longint dram_clock(input realtime at);
+      return longint'(at / DRAM_PERIOD_PS + 0.5);
+    endfunction
+
+    // ---- Traffic ----
+    local task feed_latency();
+      epm_haddr_t addr;
+      while (feeding) begin
+        for (int index = lat_open.size() - 1; index >= 0; index--) begin
+          if (lat_open[index].port >= 0 && req_item(lat_open[index]) == null) lat_open.delete(index);
+        end
+        if (lat_open.size() < LAT_DEPTH) begin
+          addr = bank_line(lat_regions[random.range(0, lat_regions.size() - 1)], 0,
+                           lat_banks[random.range(0, lat_banks.size() - 1)], random.range(0, 63));
+          lat_open.push_back(send(mem(0), OPC_READ, CLASS_LAT, addr));
+          lat_reads.push_back(lat_open[$]);
+        end
+        env.wait_cycles(1);
+      end
+    endtask
+
+    local task feed_bandwidth();
+      int port;
+      while (feeding) begin
+        for (int index = 1; index < env.mem_hosts.size(); index++) begin
+          port = env.agent_of(mem(index)).port;
+          while (queue[port].size() < BW_PENDING) begin
+            void'(send(mem(index), random.chance(33) ? OPC_WRITE : OPC_READ, CLASS_BW,
+                       own_line(0, random.range(0, 1023))));
+          end
+        end
+        env.wait_cycles(8);
+      end
+    endtask
+
+    // ---- Refresh accounting ----
+    // Refresh launches per subchannel, rank and bank index; a REFab pays
+    // every index of its rank
+    local function void refresh_times(ref longint times[SUBCHANNELS][RANKS][BANKS_PER_BG][$]);
+      epm_phy_cmd_t cmd;
+      foreach (events[index]) begin
+        cmd = events[index].cmd;
+        if (cmd.cmd == CMD_REFSB) begin
+          times[events[index].sc][cmd.rank][cmd.bank].push_back(dram_clock(events[index].at));
+        end else if (cmd.cmd == CMD_REFAB) begin
+          for (int bank = 0; bank < BANKS_PER_BG; bank++) begin
+            times[events[index].sc][cmd.rank][bank].push_back(dram_clock(events[index].at));
+          end
+        end
+      end
+    endfunction
+
+    // Deepest owed count that the launches prove, up to the stop clock
+    static function int owed_proven(input longint times[$], input longint stop,
+                                    input longint window);
+      int deepest;
+      int owed;
+      deepest = 0;
+      foreach (times[first]) begin
+        for (int next = first + 1; next <= times.size(); next++) begin
+          if (next < times.size()) owed = int'((times[next] - 1 - times[first]) / window) - (next - first - 1);
+          else owed = int'((stop - times[first]) / window) - (next - first - 1);
+          if (owed > deepest) deepest = owed;
+        end
+      end
+      return deepest;
+    endfunction
+
+    // Highest owed count possible just before a launch. In same-bank mode
+    // the highest count of any index of the rank is taken, because a count
+    // kept per rank in rounds of four is that one.
+    local function int owed_possible(ref longint times[SUBCHANNELS][RANKS][BANKS_PER_BG][$],
+                                     input longint clock, input longint enabled,
+                                     input longint window);
+      int highest;
+      int paid;
+      highest = 0;
+      for (int bank = 0; bank < BANKS_PER_BG; bank++) begin
+        paid = 0;
+        foreach (times[0][0][bank][index]) if (times[0][0][bank][index] < clock) paid++;
+        if (int'((clock - enabled) / window) + 1 - paid > highest) begin
+          highest = int'((clock - enabled) / window) + 1 - paid;
+        end
+      end
+      return highest;
+    endfunction
+
+    local function bit latency_bank(input int bank);
+      foreach (lat_banks[index]) if (lat_banks[index] == bank) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // ---- Latency reads waiting at a launch ----
+    local function void index_reads();
+      epm_phy_cmd_t   cmd;
+      epm_dram_addr_t dram;
+      foreach (events[index]) begin
+        cmd = events[index].cmd;
+        if (events[index].sc != 0 || cmd.cmd != CMD_RD) continue;
+        dram      = '0;
+        dram.rank = cmd.rank;
+        dram.bg   = cmd.bg;
+        dram.bank = cmd.bank;
+        dram.row  = cmd.row;
+        dram.col  = cmd.col;
+        rd_clocks[longint'(dram)].push_back(dram_clock(events[index].at));
+      end
+    endfunction
+
+    local function longint rd_after(input epm_dram_addr_t dram, input longint from);
+      longint key;
+      key = longint'(dram);
+      if (!rd_clocks.exists(key)) return NO_CLOCK;
+      foreach (rd_clocks[key][index]) if (rd_clocks[key][index] >= from) return rd_clocks[key][index];
+      return NO_CLOCK;
+    endfunction
+
+    local function bit latency_waits(input int bank, input longint clock);
+      epm_dram_addr_t dram;
+      longint         sent;
+      foreach (lat_reads[index]) begin
+        if (lat_reads[index].port < 0) continue;
+        dram = own_dram(mem(0), lat_reads[index].addr);
+        if (dram.rank != 1'b0 || (same_bank && int'(dram.bank) != bank)) continue;
+        sent = dram_clock(lat_reads[index].sent);
+        if (sent > clock - longint'(WAITING_CYCLES * SLOTS)) continue;
+        if (rd_after(dram, sent) > clock) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    virtual task run();
+      longint times[SUBCHANNELS][RANKS][BANKS_PER_BG][$];
+      longint window;
+      longint enabled;
+      longint stop;
+      int     deepest;
+      int     loaded_deepest;
+      int     possible;
+      int     urgent_waits;
+      int     early_waits;
+      bit     loaded;
+      use_queues();
+      env.setup.refresh.same_bank    = same_bank;
+      env.setup.refresh.t_refi       = REFI_W'(4680);
+      env.setup.refresh.postpone_max = 4'(postpone);
+      window = longint'(env.setup.refresh.t_refi) / (hot ? 2 : 1);
+      lat_regions = '{0, 1};
+      if (same_bank) lat_banks = '{0};
+      else lat_banks = '{0, 1, 2, 3};
+
+      // The flag is up long before CTRL.ENABLE, so every window is short
+      env.power_on();
+      if (hot) env.ctl.temp_hot = 2'b11;
+      start_watch();
+      env.configure();
+      env.wait_ports_ready();
+      enabled = dram_clock(env.fw.enabled_at);
+      clear_regions(mem(0), lat_regions);
+      for (int index = 1; index < env.mem_hosts.size(); index++) clear_regions(mem(index), '{0});
+
+      feeding = 1'b1;
+      fork
+        feed_latency();
+        feed_bandwidth();
+      join_none
+      env.wait_cycles(int'(longint'(windows) * window / SLOTS));
+      feeding = 1'b0;
+      stop = dram_clock($realtime);
+      wait_all();
+      stop_watch();
+
+      // Never more than POSTPONE_MAX owed
+      refresh_times(times);
+      loaded_deepest = 0;
+      for (int sc = 0; sc < SUBCHANNELS; sc++) begin
+        for (int rank = 0; rank < RANKS; rank++) begin
+          for (int bank = 0; bank < BANKS_PER_BG; bank++) begin
+            deepest = owed_proven(times[sc][rank][bank], stop, window);
+            loaded  = sc == 0 && rank == 0 && (!same_bank || latency_bank(bank));
+            if (loaded && deepest > loaded_deepest) loaded_deepest = deepest;
+            if (deepest > postpone) begin
+              epm_log::error($sformatf("subchannel %0d rank %0d bank index %0d owed at least %0d refreshes, POSTPONE_MAX %0d",
+                                       sc, rank, bank, deepest, postpone));
+            end
+            if (!same_bank) break;
+          end
+        end
+      end
+
+      // A refresh launched while a latency read waits on its banks must be urgent
+      index_reads();
+      urgent_waits = 0;
+      early_waits  = 0;
+      for (int bank = 0; bank < BANKS_PER_BG; bank++) begin
+        foreach (times[0][0][bank][position]) begin
+          if (!latency_waits(bank, times[0][0][bank][position])) continue;
+          possible = owed_possible(times, times[0][0][bank][position], enabled, window);
+          if (possible >= postpone - 1) begin
+            urgent_waits++;
+          end else begin
+            early_waits++;
+            epm_log::error($sformatf("%s of rank 0 bank index %0d at DRAM clock %0d while a latency-class read waited, with at most %0d owed",
+                                     same_bank ? "REFsb" : "REFab", bank,
+                                     times[0][0][bank][position], possible));
+          end
+        end
+        if (!same_bank) break;
+      end
+
+      epm_log::info($sformatf("%s, %s, POSTPONE_MAX %0d, window %0d DRAM clocks: deepest proven owed count %0d under latency load, %0d refreshes urgent with a latency read waiting, %0d not urgent, %0d latency-class reads",
+                              same_bank ? "same-bank" : "all-bank", hot ? "hot" : "cool", postpone,
+                              window, loaded_deepest, urgent_waits, early_waits, lat_reads.size()));
+      if (loaded_deepest < postpone - 1) begin
+        epm_log::error($sformatf("latency-class load postponed refresh by at most %0d windows, so the limit was not reached",
+                                 loaded_deepest));
+      end
+      if (urgent_waits == 0) epm_log::error("no urgent refresh was launched while a latency-class read waited");
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
   // Selection
   // ==========================================================================
 
@@ -2144,6 +2673,9 @@ package epm_tests_corner_pkg;
     epm_test_error_log        error_log;
     epm_test_scrub            scrub;
     epm_test_sched_drain      sched_drain;
+    epm_test_refresh_postpone refresh_postpone;
+    epm_test_reset_overlap    reset_overlap;
+    epm_test_sched_age_hits   sched_age_hits;
     case (name)
       "release_held": begin
         release_held = new(env);
@@ -2197,6 +2729,10 @@ package epm_tests_corner_pkg;
         reset_extent = new(env, 1'b0);
         return reset_extent;
       end
+      "reset_overlap": begin
+        reset_overlap = new(env);
+        return reset_overlap;
+      end
       "refresh_same_bank": begin
         refresh_rate = new(env, 1'b1);
         return refresh_rate;
@@ -2205,6 +2741,18 @@ package epm_tests_corner_pkg;
         refresh_rate = new(env, 1'b0);
         return refresh_rate;
       end
+      "refresh_postpone": begin
+        refresh_postpone = new(env, 1'b0, 1'b0);
+        return refresh_postpone;
+      end
+      "refresh_postpone_hot": begin
+        refresh_postpone = new(env, 1'b0, 1'b1);
+        return refresh_postpone;
+      end
+      "refresh_steer": begin
+        refresh_postpone = new(env, 1'b1, 1'b0);
+        return refresh_postpone;
+      end
       "fwq_traffic": begin
         fwq_traffic = new(env);
         return fwq_traffic;
@@ -2212,6 +2760,10 @@ package epm_tests_corner_pkg;
       "sched_age": begin
         sched_age = new(env);
         return sched_age;
+      end
+      "sched_age_hits": begin
+        sched_age_hits = new(env);
+        return sched_age_hits;
       end
       "sched_drain": begin
         sched_drain = new(env);
