@@ -142,8 +142,11 @@ package epm_tests_port_pkg;
       epm_host_req   waiting;
       epm_host_agent agent;
       logic [31:0]   info;
+      logic [31:0]   row_col;
       logic [31:0]   address_low;
       logic [31:0]   address_high;
+      epm_dline_t    dline;
+      epm_dram_addr_t dram;
       int            host;
       int            lane;
       host                                  = mem(1);
@@ -182,6 +185,17 @@ package epm_tests_port_pkg;
           {address_high[9:0], address_low} != waiting.addr) begin
         epm_log::error($sformatf("first-error capture 0x%08h 0x%03h_%08h, expected access by host %0d at 0x%011h",
                                  info, address_high[9:0], address_low, host, waiting.addr));
+      end
+
+      // Found at admission, so the capture also holds the line
+      dline = own_dline(host, waiting.addr);
+      dram  = dline_dram(dline);
+      env.apb.read(REG_FIRST_RC, row_col);
+      if (info[3] || info[5:4] != dline_sc(dline) || info[6] != dram.rank || info[10:8] != dram.bg ||
+          info[13:12] != dram.bank || info[31:24] != 8'h0 || row_col[16:0] != dram.row ||
+          row_col[21:17] != 5'h0 || row_col[29:24] != dram.col) begin
+        epm_log::error($sformatf("first-error capture 0x%08h 0x%08h, expected no scrub, syndrome or entry and the line %s",
+                                 info, row_col, dline_text(dline)));
       end
       env.finish();
     endtask
