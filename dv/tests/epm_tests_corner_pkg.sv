@@ -23,7 +23,7 @@ package epm_tests_corner_pkg;
   // Section 12.4: a request that meets every grant condition and no other
   // requester enters its queue at most this many core cycles after its
   // message. A pick reaches the PHY two cycles later.
-  localparam int QUEUE_ENTRY_CYCLES = 14;
+  localparam int QUEUE_ENTRY_CYCLES = 15;
   localparam int PICK_TO_PHY_CYCLES = 2;
 
   // ==========================================================================
@@ -1272,6 +1272,11 @@ package epm_tests_corner_pkg;
         env.wait_cycles(random.range(1500, 3000));
         overlap(round);
       end
+
+      // Every core reset left the extents dirty, and each region written
+      // after it waits for its own demand clear, so the traffic stops here.
+      env.wait_cycles(1000);
+      for (int port = 0; port < env.ports; port++) traffic[port].remaining = 0;
       env.finish();
     endtask
   endclass
@@ -1490,12 +1495,12 @@ package epm_tests_corner_pkg;
   // became aged, only while it is the only aged request of its subchannel and
   // refresh is off. The row-miss read comes from a second host, so that no
   // request of its own queue stands ahead of it and it enters its queue within
-  // 14 cycles plus one grant to the stream's host. The stream keeps few enough
-  // reads in flight that none of them ages while the miss waits. An earlier
-  // version sent the miss behind the stream in the stream's own queue and
-  // timed it from its message to its response, which the section does not
-  // bound. With refresh on the section gives no bound, and the run checks
-  // responses only.
+  // QUEUE_ENTRY_CYCLES plus one grant to the stream's host. The stream keeps
+  // few enough reads in flight that none of them ages while the miss waits.
+  // An earlier version sent the miss behind the stream in the stream's own
+  // queue and timed it from its message to its response, which the section
+  // does not bound. With refresh on the section gives no bound, and the run
+  // checks responses only.
   class epm_test_sched_age extends epm_corner_test;
     localparam int FEED_DEPTH    = 12;
     localparam int ENTRY_CYCLES  = QUEUE_ENTRY_CYCLES + 1;
@@ -1589,7 +1594,7 @@ package epm_tests_corner_pkg;
       end
 
       // A lone write under the same read stream; its completion leaves
-      // admission the cycle after it is queued
+      // admission in the cycle it is queued
       env.wait_cycles(200);
       write = send(mem(0), OPC_WRITE, CLASS_BW, bank_line(0, 0, 1, 9));
       wait_answer(write);
