@@ -544,6 +544,7 @@ package epm_scoreboard_pkg;
         item.req.answered   = now;
         item.req.rsp_status = rsp.status;
         item.req.rsp_data   = rsp.data;
+        item.req.rsp_hint   = int'(rsp.hint);
         hints.response(host, int'(rsp.hint), item.req.sent, now);
         what = $sformatf("%s (malformed)", item.req.text());
         if (item.req.lane != lane) begin
@@ -573,6 +574,7 @@ package epm_scoreboard_pkg;
       item.req.answered   = now;
       item.req.rsp_status = rsp.status;
       item.req.rsp_data   = rsp.data;
+      item.req.rsp_hint   = int'(rsp.hint);
       outstanding--;
       what = item.req.text();
       if (item.req.lane != lane) begin

@@ -169,6 +169,7 @@ package epm_tb_pkg;
     realtime          answered;
     epm_status_e      rsp_status;
     epm_line_t        rsp_data;
+    int               rsp_hint;
 
     function new(input logic [OPC_W-1:0] opcode = OPC_READ, input epm_class_e cls = CLASS_BW,
                  input epm_haddr_t addr = '0, input epm_line_t data = '0);
@@ -187,6 +188,7 @@ package epm_tb_pkg;
       answered    = 0.0;
       rsp_status  = STS_OK;
       rsp_data    = '0;
+      rsp_hint    = -1;
     endfunction
 
     function string text();
