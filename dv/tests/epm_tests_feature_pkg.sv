@@ -1513,6 +1513,138 @@ package epm_tests_feature_pkg;
   endclass
 
   // ==========================================================================
+  // Load hint levels with a known pool
+  // ==========================================================================
+
+  // With READ_LIMIT 1 a host's reads are granted one at a time, each after the
+  // response of the one before has entered the response FIFO. When a response
+  // is made, the requests of the host left in the pool are exactly those not
+  // yet answered, so every hint follows from the load hint rule alone. The
+  // first phase walks the pool level through every value, and two hosts out
+  // of profile add the token level, one with CAP_MODE 0 and one with
+  // CAP_MODE 1. A response is checked only when the last request was sent
+  // long enough before it to be in the pool, by the crossing times that the
+  // scoreboard assumes.
+  class epm_test_load_hint extends epm_feature_test;
+    localparam int SWITCHED_LAT = 2;
+    localparam int SWITCHED_BW  = 10;
+    localparam int UNCHECKED    = 3;
+
+    function new(input epm_env env);
+      super.new(env);
+    endfunction
+
+    task hint_case(input int host, input int lat_reads, input int bw_reads, input int token_level,
+                   input string name);
+      epm_host_req reads[$];
+      epm_host_req order[$];
+      epm_host_req item;
+      realtime     last_sent;
+      int          credits;
+      int          queued;
+      int          expected;
+      int          checked;
+      int          wrong;
+      int          seen[4];
+      credits = int'(env.setup.host[host].qos.credits_lat) +
+                int'(env.setup.host[host].qos.credits_bw);
+      for (int index = 0; index < lat_reads + bw_reads; index++) begin
+        reads.push_back(send(host, OPC_READ, index < lat_reads ? CLASS_LAT : CLASS_BW,
+                             own_line(0, 3 * index + 1)));
+      end
+      foreach (reads[index]) wait_answer(reads[index], 40000);
+
+      // Answer order, which is grant order
+      last_sent = 0.0;
+      foreach (reads[index]) begin
+        if (reads[index].sent > last_sent) last_sent = reads[index].sent;
+        item = reads[index];
+        order.push_back(item);
+        for (int slot = order.size() - 1; slot > 0 && order[slot-1].answered > item.answered; slot--) begin
+          order[slot]   = order[slot-1];
+          order[slot-1] = item;
+        end
+      end
+
+      checked = 0;
+      wrong   = 0;
+      seen    = '{0, 0, 0, 0};
+      foreach (order[index]) begin
+        queued   = order.size() - 1 - index;
+        expected = pool_level(queued, credits);
+        if (queued > 0 && token_level > expected) expected = token_level;
+        if (order[index].answered - (HINT_OUT_CYCLES + 2) * CORE_PERIOD_PS <
+            last_sent + HINT_IN_CYCLES * CORE_PERIOD_PS) begin
+          continue;
+        end
+        checked++;
+        seen[expected]++;
+        if (order[index].rsp_hint != expected) begin
+          wrong++;
+          epm_log::error($sformatf("%s: %s answered with %0d requests pooled, hint %0d, expected %0d",
+                                   name, order[index].text(), queued, order[index].rsp_hint,
+                                   expected));
+        end
+      end
+      epm_log::info($sformatf("%s: %0d of %0d hints checked (%0d light, %0d moderate, %0d heavy, %0d severe expected), %0d wrong",
+                              name, checked, order.size(), seen[0], seen[1], seen[2], seen[3],
+                              wrong));
+      if (checked < order.size() - UNCHECKED) begin
+        epm_log::error($sformatf("%s: only %0d of %0d responses came late enough to be checked",
+                                 name, checked, order.size()));
+      end
+    endtask
+
+    virtual task run();
+      epm_host_setup setup;
+      int            pool_host;
+      int            soft_host;
+      int            capped_host;
+      use_queues();
+      pool_host   = mem(0);
+      soft_host   = mem(1);
+      capped_host = mem(2);
+      for (int host = 0; host < env.hosts; host++) begin
+        setup = env.setup.host[host];
+        if (env.switched) begin
+          setup.qos.credits_lat = (host == pool_host || host == soft_host || host == capped_host) ?
+              6'(SWITCHED_LAT) : 6'd1;
+          setup.qos.credits_bw  = (host == pool_host || host == soft_host || host == capped_host) ?
+              6'(SWITCHED_BW) : 6'd1;
+        end
+        if (host == pool_host || host == soft_host || host == capped_host) begin
+          setup.qos.read_limit = 9'd1;
+        end
+      end
+      env.setup.host[soft_host].qos.token_rate    = 16'd0;
+      env.setup.host[soft_host].qos.token_depth   = 16'd1;
+      env.setup.host[capped_host].qos.cap_mode    = 1'b1;
+      env.setup.host[capped_host].qos.token_rate  = 16'd1;
+      env.setup.host[capped_host].qos.token_depth = 16'd1;
+      for (int port = 0; port < env.ports; port++) env.agents[port].knobs.rsp_slots = 32;
+      env.bring_up();
+
+      // Region 0 of each host cleared, so that every read goes to the DRAM
+      wait_answer(send(pool_host, OPC_WRITE, CLASS_BW, own_line(0, 0)), 40000);
+      wait_answer(send(soft_host, OPC_WRITE, CLASS_BW, own_line(0, 0)), 40000);
+      wait_answer(send(capped_host, OPC_WRITE, CLASS_BW, own_line(0, 0)), 40000);
+      env.wait_quiet();
+
+      hint_case(pool_host, int'(env.setup.host[pool_host].qos.credits_lat),
+                int'(env.setup.host[pool_host].qos.credits_bw), 0, "pool level");
+      env.wait_quiet();
+      hint_case(soft_host, 0, int'(env.setup.host[soft_host].qos.credits_bw), 1,
+                "out of profile, CAP_MODE 0");
+      env.wait_quiet();
+      hint_case(capped_host, 0, int'(env.setup.host[capped_host].qos.credits_bw), 2,
+                "out of profile, CAP_MODE 1");
+      env.wait_quiet();
+      check_credits_home();
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
   // Selection
   // ==========================================================================
 
@@ -1529,6 +1661,7 @@ package epm_tests_feature_pkg;
     epm_test_histogram       histogram;
     epm_test_qos_commit      qos_commit;
     epm_test_held_write_reassign held_write_reassign;
+    epm_test_load_hint       load_hint;
     case (name)
       "corner_release_reads": begin
         release_reads = new(env);
@@ -1577,6 +1710,10 @@ package epm_tests_feature_pkg;
       "held_write_reassign": begin
         held_write_reassign = new(env);
         return held_write_reassign;
+      end
+      "load_hint": begin
+        load_hint = new(env);
+        return load_hint;
       end
       default: return null;
     endcase

@@ -85,3 +85,12 @@ switched_shadow_commit_ARGS  := +test=shadow_commit +verilator+seed+46 $(TOP_RUN
 TOP_TESTS += direct_held_write_reassign
 direct_held_write_reassign_BUILD := direct
 direct_held_write_reassign_ARGS  := +test=held_write_reassign +verilator+seed+47 $(TOP_RUN)
+
+# ---- Load hint levels ----
+TOP_TESTS += direct_load_hint
+direct_load_hint_BUILD := direct
+direct_load_hint_ARGS  := +test=load_hint +verilator+seed+49 $(TOP_RUN)
+
+TOP_TESTS += switched_load_hint
+switched_load_hint_BUILD := switched
+switched_load_hint_ARGS  := +test=load_hint +verilator+seed+50 $(TOP_RUN)
