@@ -692,6 +692,176 @@ package epm_tests_errlog_pkg;
   endclass
 
   // ==========================================================================
+  // Counter clears, scrub capture and extent command interrupts
+  // ==========================================================================
+
+  // A scrub CE and a scrub UE are planted ahead of the walker, so every
+  // counter of the error log holds a known count. Each bit of ERR_CLEAR is
+  // then written alone and must clear its own counters and no other, and
+  // the first report, the scrub CE, must be captured with every field of
+  // its line. Extent commands ending INVALID and BUSY must each set the
+  // EXTENT interrupt status.
+  class epm_test_errlog_clear extends epm_errlog_test;
+    localparam int INTERVAL     = 64;
+    localparam int DETECT_LIMIT = 20000;
+    localparam int CE_LINE      = 2;
+    localparam int UE_LINE      = 3;
+    localparam int COUNTERS     = 6;
+    localparam int BIT_SCRUB    = 5;
+
+    function new(input epm_env env);
+      super.new(env);
+    endfunction
+
+    // CE, UE, ACCESS, MALFORM, scrub CE and scrub UE, in that order
+    task read_all(output int counts[COUNTERS]);
+      counter(REG_ERR_CE, counts[0]);
+      counter(REG_ERR_UE, counts[1]);
+      counter(REG_ERR_ACCESS, counts[2]);
+      counter(REG_ERR_MALFORM, counts[3]);
+      scrub_counts(counts[4], counts[5]);
+    endtask
+
+    task expect_all(input int expected[COUNTERS], input string when);
+      int    counts[COUNTERS];
+      string names [COUNTERS];
+      names = '{"ERR_CE", "ERR_UE", "ERR_ACCESS", "ERR_MALFORM", "ERR_SCRUB.CE", "ERR_SCRUB.UE"};
+      read_all(counts);
+      foreach (counts[index]) begin
+        if (counts[index] != expected[index]) begin
+          epm_log::error($sformatf("%s %s: %0d, expected %0d", names[index], when, counts[index],
+                                   expected[index]));
+        end
+      end
+    endtask
+
+    task expect_extent_irq(input epm_extcmd_e op, input int host, input int extent,
+                           input epm_extres_e wanted, input string what);
+      epm_extres_e expected;
+      int          waited;
+      env.apb.write(REG_INT_STATUS, 32'(1) << IRQ_EXTENT);
+      expect_interrupt(IRQ_EXTENT, 1'b0, {"EXTENT before ", what});
+      repeat (2) @(env.apb_vif.cb);
+      if (env.apb_vif.irq !== 1'b0) epm_log::error({"o_irq high with only EXTENT unmasked before ", what});
+      command_start(op, host, extent, 1'b0, expected);
+      if (expected != wanted) begin
+        epm_log::error($sformatf("%s: the model expects %s, the case needs %s", what,
+                                 expected.name(), wanted.name()));
+      end
+      command_wait(what, expected, 2000, waited);
+      expect_interrupt(IRQ_EXTENT, 1'b1, {"EXTENT after ", what});
+      repeat (2) @(env.apb_vif.cb);
+      if (env.apb_vif.irq !== 1'b1) epm_log::error({"o_irq low with EXTENT unmasked after ", what});
+    endtask
+
+    virtual task run();
+      epm_host_req    writes[2];
+      epm_dline_t     ce_line;
+      epm_dline_t     ue_line;
+      epm_dram_addr_t dram;
+      logic    [31:0] info;
+      logic    [31:0] row_col;
+      logic    [31:0] address;
+      int             expected[COUNTERS];
+      int             clear_bits[COUNTERS];
+      int             ce;
+      int             ue;
+      int             waited;
+      int             host;
+      use_queues();
+      host = mem(0);
+      env.bring_up();
+
+      // Two written lines of the first owned extent, one with a correctable
+      // and one with an uncorrectable error in its check bits
+      writes[0] = send(host, OPC_WRITE, CLASS_BW, own_line(0, CE_LINE));
+      writes[1] = send(host, OPC_WRITE, CLASS_BW, own_line(0, UE_LINE));
+      wait_answer(writes[0], 40000);
+      wait_answer(writes[1], 40000);
+      env.wait_quiet();
+      ce_line = own_dline(host, own_line(0, CE_LINE));
+      ue_line = own_dline(host, own_line(0, UE_LINE));
+      wait_landed(ce_line, writes[0].data);
+      wait_landed(ue_line, writes[1].data);
+      plant(ce_line, 6, SINGLE_CHECK_BIT);
+      plant(ue_line, 1, DOUBLE_CHECK_BIT);
+      env.sb.poisoned[ue_line] = 1'b1;
+
+      // Clean status, capture armed, then the walker from line 0
+      env.apb.write(REG_INT_STATUS, 32'h7F);
+      env.apb.write(REG_ERR_CLEAR, 32'(1) << CLEAR_REARM);
+      env.apb.write(REG_INT_MASK, 32'(1) << IRQ_EXTENT);
+      env.apb.write(REG_SCRUB_RATE, 32'd64);
+      env.apb.write(REG_SCRUB_CTRL, {24'(INTERVAL), 7'h0, 1'b1});
+      waited = 0;
+      do begin
+        env.wait_cycles(50);
+        waited += 50;
+        scrub_counts(ce, ue);
+      end while ((ce == 0 || ue == 0) && waited < DETECT_LIMIT);
+      env.apb.write(REG_SCRUB_CTRL, 32'h0);
+      if (ce == 0 || ue == 0) begin
+        epm_log::error($sformatf("scrub counters CE %0d UE %0d after %0d cycles, expected 1 each",
+                                 ce, ue, waited));
+      end
+      expect_interrupt(IRQ_CE, 1'b1, "CE after a scrub CE");
+      expect_interrupt(IRQ_UE, 1'b1, "UE after a scrub UE");
+
+      // The scrub CE came first and is captured with its line
+      dram = dline_dram(ce_line);
+      env.apb.read(REG_FIRST_INFO, info);
+      env.apb.read(REG_FIRST_RC, row_col);
+      if (!info[0] || info[2:1] != 2'd0 || !info[FIRST_SCRUB] || info[5:4] != dline_sc(ce_line) ||
+          info[6] != dram.rank || info[10:8] != dram.bg || info[13:12] != dram.bank ||
+          info[19:16] != 4'h0 || info[31:24] == 8'h0 || row_col[16:0] != dram.row ||
+          row_col[29:24] != dram.col) begin
+        epm_log::error($sformatf("capture 0x%08h 0x%08h, expected a scrub CE with a syndrome at %s",
+                                 info, row_col, dline_text(ce_line)));
+      end
+      env.apb.read(REG_FIRST_HA_LO, address);
+      if (address != 0) epm_log::error($sformatf("FIRST_HA_LO 0x%08h for a scrub CE", address));
+      env.apb.read(REG_FIRST_HA_HI, address);
+      if (address != 0) epm_log::error($sformatf("FIRST_HA_HI 0x%08h for a scrub CE", address));
+
+      // One access error and one malformed message
+      wait_answer(send(mem(1), OPC_READ, CLASS_BW, haddr_make(UNIT_NONE, 2, 9)));
+      wait_answer(send(mem(1), 3'd6, CLASS_BW, own_line(0, 9)));
+      env.wait_quiet();
+      expected = '{1, 1, 1, 1, 1, 1};
+      expect_all(expected, "before any clear");
+
+      // Each clear bit alone: CE, UE, ACCESS, MALFORM, then REARM and SCRUB
+      clear_bits = '{0, 1, 2, 3, CLEAR_REARM, BIT_SCRUB};
+      foreach (clear_bits[index]) begin
+        env.apb.write(REG_ERR_CLEAR, 32'(1) << clear_bits[index]);
+        if (clear_bits[index] < 4) expected[clear_bits[index]] = 0;
+        if (clear_bits[index] == BIT_SCRUB) begin
+          expected[4] = 0;
+          expected[5] = 0;
+        end
+        expect_all(expected, $sformatf("after ERR_CLEAR bit %0d alone", clear_bits[index]));
+        env.apb.read(REG_FIRST_INFO, info);
+        if (clear_bits[index] == CLEAR_REARM && info != 0) begin
+          epm_log::error($sformatf("FIRST_INFO 0x%08h after the re-arm", info));
+        end
+        if (clear_bits[index] < CLEAR_REARM && !info[0]) begin
+          epm_log::error($sformatf("ERR_CLEAR bit %0d emptied the capture", clear_bits[index]));
+        end
+      end
+
+      // Extent commands ending INVALID and BUSY; every clear slot is taken
+      // by the extents added at bring-up
+      expect_extent_irq(EXTCMD_RELEASE, mem(1), own_extent(mem(2)), EXTRES_INVALID,
+                        "a Release naming another owner");
+      expect_clearing(CLEAR_SLOTS, "before the refused Add");
+      expect_extent_irq(EXTCMD_ADD, mem(1), free_extent(mem(1)), EXTRES_BUSY,
+                        "an Add with every clear slot busy");
+      expect_interrupt(IRQ_CE, 1'b1, "CE after the extent commands");
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
   // Selection
   // ==========================================================================
 
@@ -699,6 +869,7 @@ package epm_tests_errlog_pkg;
     epm_test_scrub_collide scrub_collide;
     epm_test_scrub_owned scrub_owned;
     epm_test_scrub_host_cycle scrub_host_cycle;
+    epm_test_errlog_clear errlog_clear;
     case (name)
       "scrub_collide": begin
         scrub_collide = new(env);
@@ -711,6 +882,10 @@ package epm_tests_errlog_pkg;
       "scrub_host_cycle": begin
         scrub_host_cycle = new(env);
         return scrub_host_cycle;
+      end
+      "errlog_clear": begin
+        errlog_clear = new(env);
+        return errlog_clear;
       end
       default: return null;
     endcase

@@ -24,3 +24,8 @@ switched_scrub_owned_ARGS  := +test=scrub_owned +verilator+seed+34 $(TOP_RUN)
 TOP_TESTS += direct_scrub_host_cycle
 direct_scrub_host_cycle_BUILD := direct
 direct_scrub_host_cycle_ARGS  := +test=scrub_host_cycle +verilator+seed+48 $(TOP_RUN)
+
+# Counter clears, scrub capture fields and extent command interrupts
+TOP_TESTS += direct_errlog_clear
+direct_errlog_clear_BUILD := direct
+direct_errlog_clear_ARGS  := +test=errlog_clear +verilator+seed+51 $(TOP_RUN)
