@@ -1645,6 +1645,464 @@ package epm_tests_feature_pkg;
   endclass
 
   // ==========================================================================
+  // Page policy at the PHY interface
+  // ==========================================================================
+
+  // One host reads four rows of one bank (subchannel 1, rank 1, bank group 7,
+  // bank 0), one read in flight: a row-hit stream, then reads that change row
+  // every time, then an idle stretch for the page timer. A reference of the
+  // bank replays every command the PHY saw for it since reset, keeps the page
+  // timeout T by the rules of the scheduling section, and checks the
+  // auto-precharge bit of each of the host's RDs and the cycle of each timer
+  // precharge. A request enters its queue between its message and 15 cycles
+  // later, and a request of the clear is taken to be queued for at most
+  // FOREIGN_WINDOW cycles before its command, so a RD or PRE whose outcome
+  // depends on where in those windows a request lies is not checked.
+  class epm_test_page_policy extends epm_tests_corner_pkg::epm_corner_test;
+    localparam int SC             = 1;
+    localparam int RANK           = 1;
+    localparam int GROUP          = 7;
+    localparam int ROWS           = 4;
+    localparam int FIRST_ROW      = 64;
+    localparam int HIT_READS      = 16;
+    localparam int MISS_READS     = 16;
+    localparam int REGROW_READS   = 8;
+    localparam int PAIRS          = 6;
+    localparam int ENTRY_MAX      = 15;
+    localparam int TIMER_DELAY    = 5;
+    // WR_AGE_CAP plus T_AGE at the reset values, twice
+    localparam int FOREIGN_WINDOW = 2 * (1024 + 81);
+
+    int          adaptive;
+    int          page_min;
+    int          page_max;
+    epm_dram_addr_t bank;
+
+    // Host reads: message cycle, RD cycle, row and phase (0 hits, 1 row
+    // changes, 2 hits again, 3 and 4 the first and second read of a pair)
+    epm_host_req reads [$];
+    longint      sent  [$];
+    longint      issued[$];
+    int          row_of[$];
+    int          phase [$];
+
+    // Commands of other requests to the bank: cycle and row
+    longint      foreign_at [$];
+    int          foreign_row[$];
+
+    // Core cycles with a row command on the subchannel
+    bit          row_busy[longint];
+
+    // Reference state of the bank
+    int          t_now;
+    longint      t_from[$];
+    int          t_value[$];
+
+    // Results
+    int          checked_rd;
+    int          skipped_rd;
+    int          timer_checked;
+    int          timer_values[int];
+    int          kept_hits;
+    int          closed_misses;
+    int          pair_checked;
+    int          pair_closed;
+
+    function new(input epm_env env);
+      super.new(env);
+      adaptive = plusarg_int("page_adaptive", 1);
+      page_min = plusarg_int("page_min", 8);
+      page_max = plusarg_int("page_max", 64);
+    endfunction
+
+    // ---- Addresses ----
+    // Row k of the bank lies in region {k, 1, bank group ^ k[4:2]}, and the
+    // bank bits cancel the hash of the row's low bits.
+    function epm_haddr_t row_line(input int row, input int col);
+      int region;
+      region = (row << 4) | (RANK << 3) | (GROUP ^ ((row >> 2) & 7));
+      return bank_line(region, SC, row & 3, col);
+    endfunction
+
+    function int region_of(input int row);
+      return (row << 4) | (RANK << 3) | (GROUP ^ ((row >> 2) & 7));
+    endfunction
+
+    // ---- Page timeout ----
+    function void set_t(input longint cycle, input int value);
+      t_now = value;
+      t_from.push_back(cycle);
+      t_value.push_back(value);
+    endfunction
+
+    function void grow(input longint cycle);
+      if (!adaptive) return;
+      set_t(cycle, 2 * t_now >= page_max ? page_max : 2 * t_now + 1);
+    endfunction
+
+    function void halve(input longint cycle);
+      if (!adaptive) return;
+      set_t(cycle, t_now / 2 <= page_min ? page_min : t_now / 2);
+    endfunction
+
+    // T as the commands issued up to a cycle have left it
+    function int t_at(input longint cycle);
+      int value;
+      value = adaptive ? page_min : page_max;
+      foreach (t_from[index]) if (t_from[index] <= cycle) value = t_value[index];
+      return value;
+    endfunction
+
+    // ---- Requests that may be queued ----
+    // Host read j may be queued in a cycle when it entered by then and its
+    // RD is later; it surely is when its latest entry is by then.
+    function bit read_queued(input int index, input longint cycle, input longint entered_by,
+                             input bit surely);
+      longint entry;
+      entry = surely ? sent[index] + ENTRY_MAX : sent[index];
+      return entry <= entered_by && (issued[index] < 0 || issued[index] > cycle);
+    endfunction
+
+    function bit foreign_queued(input int index, input longint cycle, input longint entered_by);
+      return foreign_at[index] > cycle && foreign_at[index] - FOREIGN_WINDOW <= entered_by;
+    endfunction
+
+    // A request to the row (hit) or to another row (miss) of the bank,
+    // entered by one cycle and queued in another
+    function bit request_at(input int row, input bit hit, input longint cycle,
+                            input longint entered_by, input bit surely, input int skip);
+      foreach (reads[index]) begin
+        if (index == skip || (row_of[index] == row) != hit) continue;
+        if (read_queued(index, cycle, entered_by, surely)) return 1'b1;
+      end
+      if (surely) return 1'b0;
+      foreach (foreign_at[index]) begin
+        if ((foreign_row[index] == row) != hit) continue;
+        if (foreign_queued(index, cycle, entered_by)) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // ---- Log of the bank ----
+    function longint cycle_of(input realtime at);
+      epm_tests_corner_pkg::epm_corner_event first;
+      realtime base;
+      first = events[0];
+      base  = first.at - (first.clock % SLOTS) * (CORE_PERIOD_PS / SLOTS);
+      return first.clock / SLOTS + longint'($floor((at - base) / CORE_PERIOD_PS + 1.0e-6));
+    endfunction
+
+    function bit on_bank(input epm_phy_cmd_t cmd);
+      return cmd.rank == bank.rank && cmd.bg == bank.bg && cmd.bank == bank.bank;
+    endfunction
+
+    function int host_read_of(input epm_phy_cmd_t cmd, input longint cycle);
+      foreach (reads[index]) begin
+        epm_dram_addr_t dram;
+        dram = own_dram(mem(0), reads[index].addr);
+        if (issued[index] >= 0 || cycle < sent[index]) continue;
+        if (dram.row == cmd.row && dram.col == cmd.col) return index;
+      end
+      return -1;
+    endfunction
+
+    function int row_index(input logic [16:0] row);
+      for (int k = 0; k < ROWS; k++) begin
+        if (own_dram(mem(0), row_line(FIRST_ROW + k, 0)).row == row) return FIRST_ROW + k;
+      end
+      return -1 - int'(row);
+    endfunction
+
+    // Cycles from due up to a limit in which the timer may rightly be held:
+    // another row command took the cycle, or a hit may have been queued
+    function longint first_unexcused(input int row, input longint due, input longint limit);
+      for (longint cycle = due; cycle < limit; cycle++) begin
+        if (row_busy.exists(cycle)) continue;
+        if (request_at(row, 1'b1, cycle, cycle, 1'b0, -1)) continue;
+        return cycle;
+      end
+      return -1;
+    endfunction
+
+    // ---- Replay ----
+    task replay();
+      epm_phy_cmd_t cmd;
+      longint       cycle;
+      longint       last;
+      longint       due;
+      longint       late;
+      bit           open;
+      int           open_row;
+      bit           first_column;
+      bit           has_record;
+      int           record_row;
+      int           row;
+      int           index;
+      int           t_old;
+      bit           keep_sure;
+      bit           keep_may;
+      bit           prev_act;
+      longint       prev_rd;
+
+      // Host RDs and the other requests' commands
+      foreach (events[event_index]) begin
+        cmd   = events[event_index].cmd;
+        cycle = events[event_index].clock / SLOTS;
+        if (events[event_index].sc != SC) continue;
+        if (cmd.cmd inside {CMD_ACT, CMD_PRE, CMD_PREAB, CMD_PRESB, CMD_REFAB, CMD_REFSB}) begin
+          row_busy[cycle] = 1'b1;
+        end
+        if (!(cmd.cmd inside {CMD_RD, CMD_WR}) || !on_bank(cmd)) continue;
+        index = cmd.cmd == CMD_RD ? host_read_of(cmd, cycle) : -1;
+        if (index >= 0) begin
+          issued[index] = cycle;
+        end else begin
+          foreign_at.push_back(cycle);
+          foreign_row.push_back(row_index(cmd.row));
+        end
+      end
+      foreach (reads[index]) begin
+        if (issued[index] < 0) epm_log::error({reads[index].text(), " never reached the PHY"});
+      end
+
+      open         = 1'b0;
+      open_row     = 0;
+      first_column = 1'b0;
+      has_record   = 1'b0;
+      record_row   = 0;
+      last         = 0;
+      prev_act     = 1'b0;
+      prev_rd      = -1;
+      t_now        = adaptive ? page_min : page_max;
+      foreach (events[event_index]) begin
+        cmd   = events[event_index].cmd;
+        cycle = events[event_index].clock / SLOTS;
+        if (events[event_index].sc != SC) continue;
+        if (cmd.cmd == CMD_PREAB && cmd.rank == bank.rank ||
+            cmd.cmd == CMD_PRESB && cmd.rank == bank.rank && cmd.bank == bank.bank) begin
+          open       = 1'b0;
+          has_record = 1'b0;
+          continue;
+        end
+        if (!on_bank(cmd) || !(cmd.cmd inside {CMD_ACT, CMD_RD, CMD_WR, CMD_PRE})) continue;
+        row = row_index(cmd.row);
+
+        // An open row left past its timeout must have been held
+        if (open && cmd.cmd != CMD_PRE) begin
+          due  = last + t_now + TIMER_DELAY;
+          late = cycle > due ? first_unexcused(open_row, due, cycle) : -1;
+          if (late >= 0) begin
+            epm_log::error($sformatf("row %0d open until %s in cycle %0d, past its timeout %0d from cycle %0d with no hit queued in cycle %0d",
+                                     open_row, cmd.cmd.name(), cycle, t_now, last, late));
+          end
+        end
+
+        case (cmd.cmd)
+          CMD_ACT: begin
+            if (has_record && record_row == row) grow(cycle);
+            open         = 1'b1;
+            open_row     = row;
+            first_column = 1'b1;
+            last         = cycle;
+            prev_act     = 1'b1;
+          end
+          CMD_PRE: begin
+            due = last + t_now + TIMER_DELAY;
+            if (cycle < due) begin
+              if (!request_at(open_row, 1'b0, cycle, cycle, 1'b0, -1)) begin
+                epm_log::error($sformatf("PRE of row %0d in cycle %0d, %0d cycles after the bank's last command with T %0d and no request missing the row",
+                                         open_row, cycle, cycle - last, t_now));
+              end
+            end else begin
+              late = cycle > due ? first_unexcused(open_row, due, cycle) : -1;
+              if (late >= 0) begin
+                epm_log::error($sformatf("timer PRE of row %0d in cycle %0d, due in cycle %0d (T %0d after cycle %0d)",
+                                         open_row, cycle, due, t_now, last));
+              end else if (!request_at(open_row, 1'b0, cycle, cycle, 1'b0, -1)) begin
+                timer_checked++;
+                timer_values[t_now] = 1;
+              end
+            end
+            if (cycle - last <= t_now) begin
+              halve(cycle);
+            end else begin
+              has_record = 1'b1;
+              record_row = open_row;
+            end
+            open = 1'b0;
+          end
+          default: begin
+            // RD or WR: the host's RDs are checked against the keep rule
+            index = cmd.cmd == CMD_RD ? host_read_of_issued(cycle) : -1;
+            if (index >= 0) begin
+              t_old     = t_at(cycle - 4);
+              keep_sure = request_at(row, 1'b1, cycle, cycle - 1, 1'b1, index) ||
+                          (t_old > page_min && !request_at(row, 1'b0, cycle - 2, cycle - 3, 1'b0, index));
+              keep_may  = request_at(row, 1'b1, cycle, cycle - 1, 1'b0, index) ||
+                          (t_old > page_min && !request_at(row, 1'b0, cycle - 2, cycle - 3, 1'b1, index));
+              if (keep_sure == keep_may) begin
+                checked_rd++;
+                if (phase[index] == 3) pair_checked++;
+                if (cmd.ap == keep_sure) begin
+                  epm_log::error($sformatf("%s: RD in cycle %0d %s auto-precharge, T %0d (PAGE_MIN %0d), expected %s",
+                                           reads[index].text(), cycle, cmd.ap ? "with" : "without",
+                                           t_old, page_min, keep_sure ? "the row kept open" : "auto-precharge"));
+                end
+              end else skipped_rd++;
+              if (phase[index] == 0 && prev_rd >= 0 && !prev_act) kept_hits++;
+              if (phase[index] == 1 && cmd.ap) closed_misses++;
+              if (phase[index] == 3 && cmd.ap) pair_closed++;
+              prev_rd  = cycle;
+              prev_act = 1'b0;
+            end
+            if (open && !first_column) grow(cycle);
+            first_column = 1'b0;
+            last         = cycle;
+            if (cmd.ap) begin
+              open       = 1'b0;
+              has_record = 1'b1;
+              record_row = row;
+            end
+          end
+        endcase
+      end
+
+      // The row left open at the end must have been closed by the timer
+      if (open) begin
+        due  = last + t_now + TIMER_DELAY;
+        late = first_unexcused(open_row, due, events[$].clock / SLOTS);
+        if (late >= 0) begin
+          epm_log::error($sformatf("row %0d still open at the end, past its timeout %0d from cycle %0d",
+                                   open_row, t_now, last));
+        end
+      end
+    endtask
+
+    function int host_read_of_issued(input longint cycle);
+      foreach (issued[index]) if (issued[index] == cycle) return index;
+      return -1;
+    endfunction
+
+    // ---- Traffic ----
+    function int read_start(input int row, input int col, input int in_phase);
+      reads.push_back(send(mem(0), OPC_READ, CLASS_BW, row_line(row, col)));
+      row_of.push_back(row);
+      phase.push_back(in_phase);
+      issued.push_back(-1);
+      sent.push_back(-1);
+      return reads.size() - 1;
+    endfunction
+
+    task read_end(input int index);
+      wait_answer(reads[index]);
+      sent[index] = cycle_of(reads[index].sent);
+    endtask
+
+    task read_one(input int row, input int col, input int in_phase);
+      read_end(read_start(row, col, in_phase));
+      env.wait_cycles(random.range(0, 3));
+    endtask
+
+    virtual task run();
+      int regions[$];
+      int row;
+      int previous;
+      epm_dram_addr_t dram;
+      early_write(REG_PAGE, {15'h0, 1'(adaptive), 8'(page_max), 8'(page_min)});
+      use_queues();
+
+      // The log starts before the block is enabled, so the reference sees
+      // every command to the bank since the core reset
+      env.power_on();
+      foreach (early_addr[index]) env.apb.write(early_addr[index], early_data[index]);
+      start_watch();
+      env.configure();
+      env.wait_ports_ready();
+      bank = own_dram(mem(0), row_line(FIRST_ROW, 0));
+      for (int k = 0; k < ROWS; k++) begin
+        dram = own_dram(mem(0), row_line(FIRST_ROW + k, 5));
+        if (dline_sc(own_dline(mem(0), row_line(FIRST_ROW + k, 5))) != SC || dram.rank != RANK ||
+            dram.bg != GROUP || dram.bank != bank.bank || dram.row == bank.row && k != 0) begin
+          $fatal(1, "row %0d of the page test is not in the watched bank: %s", k,
+                 dline_text(own_dline(mem(0), row_line(FIRST_ROW + k, 5))));
+        end
+        regions.push_back(region_of(FIRST_ROW + k));
+      end
+      clear_regions(mem(0), regions);
+      env.wait_cycles(1500);
+
+      // Row hits, one read in flight
+      for (int index = 0; index < HIT_READS; index++) read_one(FIRST_ROW, 8 + index, 0);
+
+      // Every read to another row than the one before, the first three
+      // avoiding the row of the hit stream
+      previous = FIRST_ROW;
+      for (int index = 0; index < MISS_READS; index++) begin
+        do row = FIRST_ROW + random.range(0, ROWS - 1);
+        while (row == previous || index < ROWS - 1 && row == FIRST_ROW);
+        read_one(row, 30 + index, 1);
+        previous = row;
+      end
+
+      // Row hits again on the last row, then idle for the timer
+      for (int index = 0; index < REGROW_READS; index++) read_one(previous, 50 + index, 2);
+      env.wait_cycles(page_max + 100);
+
+      // Pairs to two rows sent together, so that the first RD meets a
+      // queued miss
+      for (int index = 0; index < PAIRS; index++) begin
+        int first;
+        int second;
+        first  = read_start(FIRST_ROW + index % ROWS, 60 + index % 4, 3);
+        second = read_start(FIRST_ROW + (index + 1) % ROWS, 60 + index % 4, 4);
+        read_end(first);
+        read_end(second);
+        env.wait_cycles(page_max + 100);
+      end
+      stop_watch();
+      replay();
+
+      epm_log::info($sformatf("ADAPTIVE %0d PAGE_MIN %0d PAGE_MAX %0d: %0d of %0d row hits found their row open, %0d of %0d row changes closed by auto-precharge, %0d RD checked, %0d left out, %0d timer PRE checked (T %p), %0d of %0d first reads of a pair closed by auto-precharge, %0d commands of other requests to the bank",
+                              adaptive, page_min, page_max, kept_hits, HIT_READS - 1,
+                              closed_misses, MISS_READS, checked_rd, skipped_rd, timer_checked,
+                              timer_values, pair_closed, PAIRS, foreign_at.size()));
+      if (checked_rd < (HIT_READS + MISS_READS) * 3 / 4) begin
+        epm_log::error($sformatf("only %0d of %0d RD could be checked", checked_rd,
+                                 HIT_READS + MISS_READS));
+      end
+      if (pair_checked < PAIRS / 2) begin
+        epm_log::error($sformatf("the first RD of only %0d of %0d pairs could be checked",
+                                 pair_checked, PAIRS));
+      end
+      if (page_max > page_min && timer_checked == 0) begin
+        epm_log::error("no timer precharge could be checked");
+      end
+      if (page_max > page_min) begin
+        // Hits keep their row once T is above PAGE_MIN, at most three grows in
+        if (kept_hits < HIT_READS - 1 - (adaptive ? 3 : 0)) begin
+          epm_log::error($sformatf("only %0d of %0d row hits found their row open", kept_hits,
+                                   HIT_READS - 1));
+        end
+      end else if (kept_hits != 0) begin
+        epm_log::error($sformatf("%0d row hits found their row open with PAGE_MAX at PAGE_MIN",
+                                 kept_hits));
+      end
+      if (adaptive) begin
+        // Three misses bring T from PAGE_MAX to PAGE_MIN, and then every RD
+        // closes its row
+        if (closed_misses < MISS_READS - 3) begin
+          epm_log::error($sformatf("only %0d of %0d row changes closed their row at once",
+                                   closed_misses, MISS_READS));
+        end
+        if (timer_values.num() < 2) begin
+          epm_log::error("timer precharges were checked at one value of T only");
+        end
+      end
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
   // Selection
   // ==========================================================================
 
@@ -1662,6 +2120,7 @@ package epm_tests_feature_pkg;
     epm_test_qos_commit      qos_commit;
     epm_test_held_write_reassign held_write_reassign;
     epm_test_load_hint       load_hint;
+    epm_test_page_policy     page_policy;
     case (name)
       "corner_release_reads": begin
         release_reads = new(env);
@@ -1714,6 +2173,10 @@ package epm_tests_feature_pkg;
       "load_hint": begin
         load_hint = new(env);
         return load_hint;
+      end
+      "page_policy": begin
+        page_policy = new(env);
+        return page_policy;
       end
       default: return null;
     endcase

@@ -1,0 +1,22 @@
+# ============================================================================
+# page.mk  Page policy tests at the PHY interface
+# ============================================================================
+
+# Fixed timeout: hits keep the row, the timer closes it after PAGE_MAX
+TOP_TESTS += direct_page_fixed
+direct_page_fixed_BUILD := direct
+direct_page_fixed_ARGS  := +test=page_policy +page_adaptive=0 +page_min=8 +page_max=100 +refresh=0 +verilator+seed+5601 $(TOP_RUN)
+# Known failure: a lone RD carries auto-precharge with T at PAGE_MAX, above PAGE_MIN, where section 12.4 keeps the row open
+direct_page_fixed_XFAIL := 1
+
+# PAGE_MAX at PAGE_MIN: every lone RD carries auto-precharge
+TOP_TESTS += direct_page_closed
+direct_page_closed_BUILD := direct
+direct_page_closed_ARGS  := +test=page_policy +page_adaptive=0 +page_min=8 +page_max=8 +refresh=0 +verilator+seed+5602 $(TOP_RUN)
+
+# Adaptive timeout between PAGE_MIN and PAGE_MAX
+TOP_TESTS += direct_page_adaptive
+direct_page_adaptive_BUILD := direct
+direct_page_adaptive_ARGS  := +test=page_policy +page_adaptive=1 +page_min=8 +page_max=64 +refresh=0 +verilator+seed+5603 $(TOP_RUN)
+# Known failure: a lone RD carries auto-precharge with T at 64, above PAGE_MIN, where section 12.4 keeps the row open
+direct_page_adaptive_XFAIL := 1
