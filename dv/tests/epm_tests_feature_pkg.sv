@@ -217,6 +217,10 @@ package epm_tests_feature_pkg;
       use_queues();
       stalled = mem(0);
       other   = mem(2);
+
+      // Each lane's requests go out in order in this testbench, so in the
+      // switched build the other host uses the lane the stalled one does not
+      if (env.switched && env.lane_of(other) == env.lane_of(stalled)) other = mem(1);
       env.setup.host[stalled].qos.read_limit = 9'd4;
       agent = env.agent_of(stalled);
       agent.host_rsp_slots[stalled] = 0;
@@ -1880,8 +1884,8 @@ package epm_tests_feature_pkg;
         if (events[event_index].sc != SC) continue;
         if (cmd.cmd == CMD_PREAB && cmd.rank == bank.rank ||
             cmd.cmd == CMD_PRESB && cmd.rank == bank.rank && cmd.bank == bank.bank) begin
-          open       = 1'b0;
-          has_record = 1'b0;
+          if (open) has_record = 1'b0;
+          open = 1'b0;
           continue;
         end
         if (!on_bank(cmd) || !(cmd.cmd inside {CMD_ACT, CMD_RD, CMD_WR, CMD_PRE})) continue;
@@ -1925,6 +1929,7 @@ package epm_tests_feature_pkg;
             end
             if (cycle - last <= t_now) begin
               halve(cycle);
+              has_record = 1'b0;
             end else begin
               has_record = 1'b1;
               record_row = open_row;
@@ -2034,12 +2039,11 @@ package epm_tests_feature_pkg;
       // Row hits, one read in flight
       for (int index = 0; index < HIT_READS; index++) read_one(FIRST_ROW, 8 + index, 0);
 
-      // Every read to another row than the one before, the first three
-      // avoiding the row of the hit stream
+      // Every read to another row than the one before
       previous = FIRST_ROW;
       for (int index = 0; index < MISS_READS; index++) begin
         do row = FIRST_ROW + random.range(0, ROWS - 1);
-        while (row == previous || index < ROWS - 1 && row == FIRST_ROW);
+        while (row == previous);
         read_one(row, 30 + index, 1);
         previous = row;
       end
