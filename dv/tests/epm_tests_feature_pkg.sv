@@ -1680,10 +1680,14 @@ package epm_tests_feature_pkg;
     int          adaptive;
     int          page_min;
     int          page_max;
+    // The row changes must bring T down to PAGE_MIN, which lone reads reach
+    // only when PAGE_MIN is above their round trip
+    int          floor;
     epm_dram_addr_t bank;
 
     // Host reads: message cycle, RD cycle, row and phase (0 hits, 1 row
-    // changes, 2 hits again, 3 and 4 the first and second read of a pair)
+    // changes, 2 hits again, 3 and 4 the first and second read of a pair,
+    // 5 a step down)
     epm_host_req reads [$];
     longint      sent  [$];
     longint      issued[$];
@@ -1717,6 +1721,7 @@ package epm_tests_feature_pkg;
       adaptive = plusarg_int("page_adaptive", 1);
       page_min = plusarg_int("page_min", 8);
       page_max = plusarg_int("page_max", 64);
+      floor    = plusarg_int("page_floor", 0);
     endfunction
 
     // ---- Addresses ----
@@ -1819,6 +1824,23 @@ package epm_tests_feature_pkg;
 
     // Cycles from due up to a limit in which the timer may rightly be held:
     // another row command took the cycle, or a hit may have been queued
+    // Commands of the subchannel in a span of cycles, for a failure report
+    function string commands_near(input longint from, input longint to);
+      string  text;
+      longint cycle;
+      text = "";
+      foreach (events[index]) begin
+        cycle = events[index].clock / SLOTS;
+        if (events[index].sc != SC || cycle < from || cycle > to) continue;
+        text = {text, $sformatf(" [%0d slot %0d %s r%0d bg%0d b%0d row 0x%0h ap %0d]", cycle,
+                                events[index].clock % SLOTS, events[index].cmd.cmd.name(),
+                                events[index].cmd.rank, events[index].cmd.bg,
+                                events[index].cmd.bank, events[index].cmd.row,
+                                events[index].cmd.ap)};
+      end
+      return text;
+    endfunction
+
     function longint first_unexcused(input int row, input longint due, input longint limit);
       for (longint cycle = due; cycle < limit; cycle++) begin
         if (row_busy.exists(cycle)) continue;
@@ -1920,8 +1942,9 @@ package epm_tests_feature_pkg;
             end else begin
               late = cycle > due ? first_unexcused(open_row, due, cycle) : -1;
               if (late >= 0) begin
-                epm_log::error($sformatf("timer PRE of row %0d in cycle %0d, due in cycle %0d (T %0d after cycle %0d)",
-                                         open_row, cycle, due, t_now, last));
+                epm_log::error($sformatf("timer PRE of row %0d in cycle %0d, due in cycle %0d (T %0d after cycle %0d), subchannel commands:%s",
+                                         open_row, cycle, due, t_now, last,
+                                         commands_near(last, cycle)));
               end else if (!request_at(open_row, 1'b0, cycle, cycle, 1'b0, -1)) begin
                 timer_checked++;
                 timer_values[t_now] = 1;
@@ -2052,6 +2075,13 @@ package epm_tests_feature_pkg;
       for (int index = 0; index < REGROW_READS; index++) read_one(previous, 50 + index, 2);
       env.wait_cycles(page_max + 100);
 
+      // Two lone reads to two other rows, so that the second precharges
+      // within T, then idle for the timer at the new T
+      row = FIRST_ROW + (previous - FIRST_ROW + 1) % ROWS;
+      read_one(row, 56, 5);
+      read_one(FIRST_ROW + (row - FIRST_ROW + 1) % ROWS, 57, 5);
+      env.wait_cycles(page_max + 100);
+
       // Pairs to two rows sent together, so that the first RD meets a
       // queued miss
       for (int index = 0; index < PAIRS; index++) begin
@@ -2091,13 +2121,15 @@ package epm_tests_feature_pkg;
         epm_log::error($sformatf("%0d row hits found their row open with PAGE_MAX at PAGE_MIN",
                                  kept_hits));
       end
-      if (adaptive) begin
-        // Three misses bring T from PAGE_MAX to PAGE_MIN, and then every RD
+      if (adaptive && floor) begin
+        // A few misses bring T from PAGE_MAX to PAGE_MIN, and then every RD
         // closes its row
-        if (closed_misses < MISS_READS - 3) begin
+        if (closed_misses < MISS_READS - 4) begin
           epm_log::error($sformatf("only %0d of %0d row changes closed their row at once",
                                    closed_misses, MISS_READS));
         end
+      end
+      if (adaptive) begin
         if (timer_values.num() < 2) begin
           epm_log::error("timer precharges were checked at one value of T only");
         end

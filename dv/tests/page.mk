@@ -14,9 +14,18 @@ TOP_TESTS += direct_page_closed
 direct_page_closed_BUILD := direct
 direct_page_closed_ARGS  := +test=page_policy +page_adaptive=0 +page_min=8 +page_max=8 +refresh=0 +verilator+seed+5602 $(TOP_RUN)
 
-# Adaptive timeout between PAGE_MIN and PAGE_MAX
+# Adaptive timeout at the reset values. Lone reads come about 40 cycles
+# apart, so their row changes halve T only while it is above that.
 TOP_TESTS += direct_page_adaptive
 direct_page_adaptive_BUILD := direct
 direct_page_adaptive_ARGS  := +test=page_policy +page_adaptive=1 +page_min=8 +page_max=64 +refresh=0 +verilator+seed+5603 $(TOP_RUN)
 # Known failure: a lone RD carries auto-precharge with T at 64, above PAGE_MIN, where section 12.4 keeps the row open
 direct_page_adaptive_XFAIL := 1
+
+# Adaptive timeout with PAGE_MIN above the lone-read round trip, so that row
+# changes bring T down to PAGE_MIN and hits take it up to PAGE_MAX
+TOP_TESTS += direct_page_adaptive_floor
+direct_page_adaptive_floor_BUILD := direct
+direct_page_adaptive_floor_ARGS  := +test=page_policy +page_adaptive=1 +page_min=48 +page_max=200 +page_floor=1 +refresh=0 +verilator+seed+5604 $(TOP_RUN)
+# Known failure: a lone RD carries auto-precharge with T above PAGE_MIN, where section 12.4 keeps the row open
+direct_page_adaptive_floor_XFAIL := 1
