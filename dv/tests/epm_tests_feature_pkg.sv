@@ -1683,6 +1683,7 @@ package epm_tests_feature_pkg;
     // The row changes must bring T down to PAGE_MIN, which lone reads reach
     // only when PAGE_MIN is above their round trip
     int          floor;
+    int          step;
     epm_dram_addr_t bank;
 
     // Host reads: message cycle, RD cycle, row and phase (0 hits, 1 row
@@ -1722,6 +1723,7 @@ package epm_tests_feature_pkg;
       page_min = plusarg_int("page_min", 8);
       page_max = plusarg_int("page_max", 64);
       floor    = plusarg_int("page_floor", 0);
+      step     = plusarg_int("page_step", 1);
     endfunction
 
     // ---- Addresses ----
@@ -2077,10 +2079,12 @@ package epm_tests_feature_pkg;
 
       // Two lone reads to two other rows, so that the second precharges
       // within T, then idle for the timer at the new T
-      row = FIRST_ROW + (previous - FIRST_ROW + 1) % ROWS;
-      read_one(row, 56, 5);
-      read_one(FIRST_ROW + (row - FIRST_ROW + 1) % ROWS, 57, 5);
-      env.wait_cycles(page_max + 100);
+      if (step) begin
+        row = FIRST_ROW + (previous - FIRST_ROW + 1) % ROWS;
+        read_one(row, 56, 5);
+        read_one(FIRST_ROW + (row - FIRST_ROW + 1) % ROWS, 57, 5);
+        env.wait_cycles(page_max + 100);
+      end
 
       // Pairs to two rows sent together, so that the first RD meets a
       // queued miss

@@ -9,6 +9,14 @@ direct_page_fixed_ARGS  := +test=page_policy +page_adaptive=0 +page_min=8 +page_
 # Known failure: a lone RD carries auto-precharge with T at PAGE_MAX, above PAGE_MIN, where section 12.4 keeps the row open
 direct_page_fixed_XFAIL := 1
 
+# Without the step down, on the seed whose timer PRE of a pair's second row
+# issued one cycle after T + 5 on the scheduler change of section 12.4
+TOP_TESTS += direct_page_fixed_late
+direct_page_fixed_late_BUILD := direct
+direct_page_fixed_late_ARGS  := +test=page_policy +page_adaptive=0 +page_min=8 +page_max=100 +page_step=0 +refresh=0 +verilator+seed+5601 $(TOP_RUN)
+# Known failure: a lone RD carries auto-precharge with T above PAGE_MIN on this tree, and a timer PRE was seen one cycle late (T + 6) with the scheduler change of section 12.4
+direct_page_fixed_late_XFAIL := 1
+
 # PAGE_MAX at PAGE_MIN: every lone RD carries auto-precharge
 TOP_TESTS += direct_page_closed
 direct_page_closed_BUILD := direct
