@@ -175,7 +175,8 @@ module tb_epm_datapath;
       .o_rddata      (phy_rddata),
       .o_rddata_valid(phy_rddata_valid),
       .i_timing      (timing),
-      .i_refresh     (refresh_cfg)
+      .i_refresh     (refresh_cfg),
+      .i_temp_hot    (1'b0)
   );
 
   // ==========================================================================
