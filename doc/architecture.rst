@@ -95,9 +95,10 @@ the entry, which names the bank to read and the lane of the response.
 Admission takes two stages. Stage A in the QoS unit arbitrates on registered
 summaries of the queue heads and grants at most two requests a cycle, to different
 subchannels and with at most one write from any pool bank. Stage B in the tracker
-rechecks the extent, makes the zero-fill decision against the live clear map,
-compares the line against the 64 entries of its partition, allocates the entry and
-writes the write data into the subchannel's write buffer. A request that reaches an
+rechecks the extent, makes the zero-fill decision against the live clear map and
+writes the write data into the subchannel's write buffer. In the next cycle the
+tracker compares the line against the 64 entries of its partition and allocates
+the entry. A request that reaches an
 empty QoS unit skips stage A.
 
 Each queue has one park. A host write to an uncleared region leaves its queue head
@@ -320,7 +321,7 @@ The large storage elements are listed below. Each sits behind ``epm_ram_1r1w``.
                        256 x 512            switched port, two banks
    Ingress pool data   32 x 512             one per direct port
                        64 x 512             switched port, one per lane
-   Histograms          16 x 32 or 256 x 32  one per lane
+   Histograms          8 x 64 or 128 x 64   one per lane, two bins a line
    ==================  ===================  ==============================
 
 9 Latency Budget

@@ -826,8 +826,8 @@ response entering the port's response FIFO. Bin ``b`` counts latencies in
 ``[b * 2^SHIFT, (b + 1) * 2^SHIFT)``, and bin 15 also counts every longer one.
 In the direct build lane ``l`` holds only host ``l``, and the other host blocks of
 the lane read zero. Lanes past the last one of the build are unmapped. After a core
-reset or a write to ``HIST_CLEAR`` the bins are zeroed one per cycle (16 cycles in
-the direct build, 256 in the switched build), and samples that arrive meanwhile
+reset or a write to ``HIST_CLEAR`` the bins are zeroed two per cycle (8 cycles in
+the direct build, 128 in the switched build), and samples that arrive meanwhile
 may be lost.
 
 10 Clocks and Resets
