@@ -11,9 +11,10 @@ result=$results/$name.result
 mkdir -p "$results"
 rm -f "$result" "$results/$name.dat"
 
+# A known failure still fails when it cannot be built or run to its end
 verdict() {
-  local outcome=$1 detail=$2
-  if [ -n "$xfail" ]; then
+  local outcome=$1 detail=$2 hard=${3:-}
+  if [ -n "$xfail" ] && [ -z "$hard" ]; then
     [ "$outcome" = PASS ] && outcome=XPASS || outcome=XFAIL
   fi
   echo "$outcome $detail" > "$result"
@@ -22,7 +23,7 @@ verdict() {
 
 binary=${run_cmd%% *}
 if [ ! -x "$binary" ]; then
-  verdict FAIL "(build failed, see $build_log)"
+  verdict FAIL "(build failed, see $build_log)" hard
   exit 0
 fi
 
@@ -37,7 +38,7 @@ rm -f "$results/$name.cpu"
 timing="${seconds}s, ${cpu} CPU-s"
 
 if [ $status -eq 124 ]; then
-  verdict FAIL "(wall-clock limit of ${limit}s reached)"
+  verdict FAIL "(wall-clock limit of ${limit}s reached)" hard
 elif [ $status -ne 0 ]; then
   verdict FAIL "(exit $status after $timing, see $log)"
 elif ! grep -q '^TEST PASSED' "$log"; then
