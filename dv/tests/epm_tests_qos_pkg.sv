@@ -192,25 +192,22 @@ package epm_tests_qos_pkg;
       foreach (writes[index]) wait_answer(writes[index], 80000);
     endtask
 
-    // Lines answered for a host over a window, in lines per core cycle,
-    // less the answers to the given directed requests
-    task measure(input int host, input int window, input epm_host_req excluded[$],
-                 output real rate, output int hints[4]);
+    // Answers between two times that a measurement leaves out
+    virtual function int excluded_answers(input realtime first, input realtime last);
+      return 0;
+    endfunction
+
+    // Lines answered for a host over a window, in lines per core cycle
+    task measure(input int host, input int window, output real rate, output int hints[4]);
       int      start_count;
       int      start_hints[4];
-      int      excluded_answers;
       realtime first;
-      realtime last;
       start_count = env.sb.host_answered[host];
       start_hints = env.sb.hint_count[host];
       first       = $realtime;
       env.wait_cycles(window);
-      last   = $realtime;
-      excluded_answers = 0;
-      foreach (excluded[index]) begin
-        if (excluded[index].answered > first && excluded[index].answered <= last) excluded_answers++;
-      end
-      rate = real'(env.sb.host_answered[host] - start_count - excluded_answers) / window;
+      rate = real'(env.sb.host_answered[host] - start_count - excluded_answers(first, $realtime)) /
+          window;
       foreach (hints[hint]) hints[hint] = env.sb.hint_count[host][hint] - start_hints[hint];
     endtask
 
@@ -305,7 +302,6 @@ package epm_tests_qos_pkg;
     endfunction
 
     virtual task run();
-      epm_host_req none[$];
       int          capped;
       int          spender;
       int          prober;
@@ -343,7 +339,7 @@ package epm_tests_qos_pkg;
       // Capped host alone, after its bucket has emptied
       stream_of(capped).add(capped, -1, REGIONS);
       env.wait_cycles(2000);
-      measure(capped, window, none, rate, hints);
+      measure(capped, window, rate, hints);
       check_hints(capped, hints, 2, "while capped and out of profile");
       check_rate(capped, rate, CAP_RATE, RATE_TOLERANCE, "alone");
       stream_of(capped).stop(capped);
@@ -352,7 +348,7 @@ package epm_tests_qos_pkg;
       // Work-conserving host alone uses the idle bandwidth
       stream_of(spender).add(spender, -1, REGIONS);
       env.wait_cycles(500);
-      measure(spender, window / 4, none, rate, hints);
+      measure(spender, window / 4, rate, hints);
       epm_log::info($sformatf("work-conserving host %0d alone: %.4f lines per cycle, programmed %.4f",
                               spender, rate, limit));
       if (rate < 2.0 * limit) begin
@@ -364,7 +360,7 @@ package epm_tests_qos_pkg;
       stream_of(capped).add(capped, -1, REGIONS);
       env.wait_cycles(1000);
       fork
-        measure(capped, window / 2, none, rate, hints);
+        measure(capped, window / 2, rate, hints);
         probe(prober, 16, REGIONS, load_worst, probe_hints);
       join
       epm_log::info($sformatf("under load: capped host %.4f lines per cycle, latency-class worst %.1f cycles against %.1f idle",
@@ -418,6 +414,15 @@ package epm_tests_qos_pkg;
         env.wait_cycles(PROBE_GAP);
       end
     endtask
+
+    // Latency-class probes answered in a window are not bandwidth
+    virtual function int excluded_answers(input realtime first, input realtime last);
+      int count = 0;
+      foreach (probes[index]) begin
+        if (probes[index].answered > first && probes[index].answered <= last) count++;
+      end
+      return count;
+    endfunction
 
     // Probes sent and answered wholly under one setting carry its outcome;
     // those that met a commit may carry either.
@@ -483,14 +488,14 @@ package epm_tests_qos_pkg;
       env.wait_cycles(2000);
 
       // Old settings live
-      measure(capped, window, probes, rate, hints);
+      measure(capped, window, rate, hints);
       check_rate(capped, rate, OLD_RATE, RATE_TOLERANCE, "before the shadow write");
 
       // New settings in the shadow registers only
       setup.qos.token_rate = 16'(NEW_RATE);
       setup.qos.lat_enable = 1'b1;
       env.fw.program_host(capped, setup);
-      measure(capped, window, probes, rate, hints);
+      measure(capped, window, rate, hints);
       check_rate(capped, rate, OLD_RATE, RATE_TOLERANCE, "with new settings in the shadow registers");
 
       // Committed
@@ -498,20 +503,20 @@ package epm_tests_qos_pkg;
       env.fw.commit();
       enable_end = $realtime;
       env.wait_cycles(SETTLE);
-      measure(capped, window, probes, rate, hints);
+      measure(capped, window, rate, hints);
       check_rate(capped, rate, NEW_RATE, RATE_TOLERANCE, "after the commit");
 
       // Back to the old settings with a second commit
       setup.qos.token_rate = 16'(OLD_RATE);
       setup.qos.lat_enable = 1'b0;
       env.fw.program_host(capped, setup);
-      measure(capped, window / 2, probes, rate, hints);
+      measure(capped, window / 2, rate, hints);
       check_rate(capped, rate, NEW_RATE, RATE_TOLERANCE, "with the old settings in the shadow registers");
       disable_start = $realtime;
       env.fw.commit();
       disable_end = $realtime;
       env.wait_cycles(SETTLE);
-      measure(capped, window, probes, rate, hints);
+      measure(capped, window, rate, hints);
       check_rate(capped, rate, OLD_RATE, RATE_TOLERANCE, "after the second commit");
 
       probing = 1'b0;
