@@ -18,10 +18,10 @@ package epm_tests_qos_pkg;
   // Request sources
   // ==========================================================================
 
-  // Bandwidth-class traffic of several hosts of one port on whichever lane
-  // asks. A host's request is handed out only while the host holds a credit
-  // of the class, so that a host held by its bucket never blocks a lane for
-  // the others.
+  // Bandwidth-class traffic of several hosts of one port, each request on a
+  // lane drawn at random. A host's request is handed out only while the host
+  // holds a credit of the class, so that a host held by its bucket never
+  // blocks a lane for the others.
   class epm_stream_source extends epm_host_source;
     epm_host_agent agent;
     epm_random     random;
@@ -30,6 +30,7 @@ package epm_tests_qos_pkg;
     int            read_percent[MAX_HOSTS];
     int            idle_percent[MAX_HOSTS];
     int            regions     [MAX_HOSTS];
+    int            lane_next   [MAX_HOSTS];
     int            turn;
     int            lane_count  [MAX_HOSTS][LANES_MAX];
 
@@ -42,6 +43,7 @@ package epm_tests_qos_pkg;
         read_percent[host] = 100;
         idle_percent[host] = 0;
         regions[host]      = 1;
+        lane_next[host]    = 0;
       end
       foreach (lane_count[host, lane]) lane_count[host][lane] = 0;
     endfunction
@@ -73,12 +75,13 @@ package epm_tests_qos_pkg;
       for (int step = 0; step < hosts.size(); step++) begin
         host = hosts[(turn + step) % hosts.size()];
         if (remaining[host] == 0 || agent.credits[host][CLASS_BW] == 0) continue;
-        if (random.chance(idle_percent[host])) continue;
-        turn     = (turn + step + 1) % hosts.size();
-        req      = new(random.chance(read_percent[host]) ? OPC_READ : OPC_WRITE, CLASS_BW,
-                       haddr_make(UNIT_OWN, random.range(0, regions[host] - 1),
-                                  random.range(0, 1023)));
-        req.host = epm_host_t'(host);
+        if (lane != lane_next[host] || random.chance(idle_percent[host])) continue;
+        turn            = (turn + step + 1) % hosts.size();
+        lane_next[host] = random.range(0, agent.lanes - 1);
+        req             = new(random.chance(read_percent[host]) ? OPC_READ : OPC_WRITE,
+                              CLASS_BW, haddr_make(UNIT_OWN, random.range(0, regions[host] - 1),
+                                                   random.range(0, 1023)));
+        req.host        = epm_host_t'(host);
         if (req.opcode == OPC_WRITE) req.data = random.line();
         if (remaining[host] > 0) remaining[host]--;
         lane_count[host][lane]++;
