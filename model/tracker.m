@@ -1,5 +1,5 @@
 -- ============================================================================
--- tracker.m  Admission stage B and same-line hazard pipeline model
+-- tracker.m  Admission and same-line hazard pipeline model
 -- ============================================================================
 
 -- ---- Sizes ----
@@ -9,8 +9,8 @@ const
   LINES  : 2;
   AGE_MAX: 3;
 
-  -- With the bypass, stage B counts a command issued in its own cycle as
-  -- issued. Without it, a write-after-write wait also clears on a free.
+  -- With the bypass, allocation counts a command issued in its own cycle as
+  -- issued. Without it, a wait also clears on the free of the older entry.
   BYPASS : false;
 
 type
@@ -52,9 +52,14 @@ type
     war   : array [RdIdx] of boolean;
   end;
 
-  -- One core cycle runs column issue, then admission, then the other events.
-  -- Admission still sees the tables of the start of the cycle unless BYPASS.
-  Step: enum { ISSUE, ADMIT, EVENTS };
+  -- Stage B decides what it can from the live state and places the request
+  -- in the request register, and the entry is allocated in the next cycle.
+  ReqKind: enum { Q_HOST_RD, Q_ZERO_RD, Q_SCRUB_RD, Q_HOST_WR, Q_ZERO_WR, Q_SCRUB_WB };
+
+  -- One core cycle runs column issue, then the allocation of the request
+  -- register, then stage B, then the other events. Allocation still sees the
+  -- tables of the start of the cycle unless BYPASS.
+  Step: enum { ISSUE, ALLOC, ADMIT, EVENTS };
 
 var
   rd       : array [RdIdx] of RdEntry;
@@ -67,6 +72,10 @@ var
   fresh_wr : WrIdx;
   issued_rd: RdIdx;
   issued_wr: WrIdx;
+  req_valid: boolean;
+  req_kind : ReqKind;
+  req_line : Line;
+  req_data : Age;
 
 -- ---- Queries ----
 function rd_fresh(r: RdIdx): boolean;
@@ -94,10 +103,16 @@ end;
 
 function scrub_busy(): boolean;
 begin
-  return exists r: RdIdx do rd[r].valid & rd[r].kind = SCRUB endexists;
+  return (exists r: RdIdx do rd[r].valid & rd[r].kind = SCRUB endexists)
+         | (req_valid & req_kind = Q_SCRUB_RD);
 end;
 
--- ---- Stage B view of issue state ----
+function req_read(): boolean;
+begin
+  return req_kind = Q_HOST_RD | req_kind = Q_ZERO_RD | req_kind = Q_SCRUB_RD;
+end;
+
+-- ---- Allocation view of issue state ----
 function wr_unissued(w: WrIdx): boolean;
 begin
   return wr[w].phase = W_WAIT
@@ -157,13 +172,17 @@ begin
   end;
 end;
 
+-- Without the bypass a write-after-read bit also clears here, because the
+-- read may have issued in the cycle the write was allocated
 procedure free_rd(r: RdIdx);
 begin
   undefine rd[r];
   rd[r].valid := false;
-  for w: WrIdx do
-    if wr[w].valid & !wr_fresh(w) then
-      wr[w].war[r] := false;
+  if !BYPASS then
+    for w: WrIdx do
+      if wr[w].valid & !wr_fresh(w) then
+        wr[w].war[r] := false;
+      end;
     end;
   end;
 end;
@@ -184,8 +203,8 @@ begin
   end;
 end;
 
--- Stage B of a write takes the tail and records its hazards. The clears of an
--- issue or free in the same cycle do not reach the new entry.
+-- The allocation of a write takes the tail and records its hazards. The clears
+-- of an issue or free in the same cycle do not reach the new entry.
 procedure admit_write(w: WrIdx; l: Line; k: WrKind; d: Age);
 var prior: WrIdx;
 begin
@@ -216,13 +235,35 @@ begin
       n.war[r] := rd_unissued(r, l);
     end;
   end;
+  fresh_wr := w;
+end;
 
+-- Stage B of a host or clear write makes its value the last admitted one and
+-- cancels the write-back of a scrub read of its line
+procedure stage_b_write(l: Line);
+begin
+  age_all(l);
   for r: RdIdx do
     if rd[r].valid & rd[r].line = l & rd[r].kind = SCRUB then
       rd[r].cancel := true;
     end;
   end;
-  fresh_wr := w;
+end;
+
+procedure hold(k: ReqKind; l: Line; d: Age);
+begin
+  req_valid := true;
+  req_kind  := k;
+  req_line  := l;
+  req_data  := d;
+end;
+
+procedure release_req();
+begin
+  req_valid := false;
+  undefine req_kind;
+  undefine req_line;
+  undefine req_data;
 end;
 
 procedure admit_read(r: RdIdx; l: Line; k: RdKind);
@@ -245,7 +286,7 @@ rule "issue nothing"
   step = ISSUE
 ==>
 begin
-  step := ADMIT;
+  step := ALLOC;
 end;
 
 ruleset r: RdIdx do
@@ -266,7 +307,7 @@ ruleset r: RdIdx do
         wr[w].war[r] := false;
       end;
     end;
-    step := ADMIT;
+    step := ALLOC;
   end;
 end;
 
@@ -284,11 +325,77 @@ ruleset w: WrIdx do
         undefine wr[v].older;
       end;
     end;
+    step := ALLOC;
+  end;
+end;
+
+-- ---- Allocation of the request register ----
+rule "allocate nothing"
+  step = ALLOC & !req_valid
+==>
+begin
+  step := ADMIT;
+end;
+
+-- A scrub read that finds a pending tail write is forwarded and writes
+-- nothing back, so it is modelled as skipped
+ruleset r: RdIdx do
+  rule "allocate read"
+    step = ALLOC & req_valid & req_read() & !rd[r].valid
+  ==>
+  var l: Line;
+  begin
+    l := req_line;
+    switch req_kind
+    case Q_ZERO_RD:
+      admit_read(r, l, HOST_ZERO);
+    case Q_SCRUB_RD:
+      if !tail_pending(l) then
+        admit_read(r, l, SCRUB);
+        rd[r].cancel := false;
+      end;
+    else
+      if tail_pending(l) then
+        admit_read(r, l, HOST_FORWARD);
+        for w: WrIdx do
+          if wr[w].valid & wr[w].line = l & wr[w].tail then
+            assert wr[w].data = 0 "tail write does not hold the last admitted value";
+            rd[r].source := w;
+          end;
+        end;
+      else
+        admit_read(r, l, HOST_DRAM);
+      end;
+      rd[r].expect := 0;
+    end;
+    release_req();
+    step := ADMIT;
+  end;
+end;
+
+ruleset w: WrIdx do
+  rule "allocate write"
+    step = ALLOC & req_valid & !req_read() & !wr[w].valid
+  ==>
+  var k: WrKind;
+  begin
+    switch req_kind
+    case Q_ZERO_WR:
+      k := ZERO_WR;
+    case Q_SCRUB_WB:
+      k := SCRUB_WB;
+    else
+      k := HOST_WR;
+    end;
+    admit_write(w, req_line, k, req_data);
+    release_req();
     step := ADMIT;
   end;
 end;
 
 -- ---- Admission stage B ----
+-- A request is admitted here and needs a free entry of its kind. The request
+-- register is empty again once allocation has run.
 rule "admit nothing"
   step = ADMIT
 ==>
@@ -296,73 +403,63 @@ begin
   step := EVENTS;
 end;
 
-ruleset r: RdIdx; l: Line do
+ruleset l: Line do
   rule "admit host read"
-    step = ADMIT & !rd[r].valid
+    step = ADMIT & exists r: RdIdx do !rd[r].valid endexists
   ==>
   begin
-    if !cleared then
-      admit_read(r, l, HOST_ZERO);
-    elsif tail_pending(l) then
-      admit_read(r, l, HOST_FORWARD);
-      for w: WrIdx do
-        if wr[w].valid & wr[w].line = l & wr[w].tail then
-          assert wr[w].data = 0 "tail write does not hold the last admitted value";
-          rd[r].source := w;
-        end;
-      end;
-      rd[r].expect := 0;
+    if cleared then
+      hold(Q_HOST_RD, l, 0);
     else
-      admit_read(r, l, HOST_DRAM);
-      rd[r].expect := 0;
+      hold(Q_ZERO_RD, l, 0);
     end;
     step := EVENTS;
   end;
 end;
 
-ruleset w: WrIdx; l: Line do
+ruleset l: Line do
   rule "admit host write"
-    step = ADMIT & !wr[w].valid & cleared
+    step = ADMIT & cleared & exists w: WrIdx do !wr[w].valid endexists
   ==>
   begin
-    age_all(l);
-    admit_write(w, l, HOST_WR, 0);
+    stage_b_write(l);
+    hold(Q_HOST_WR, l, 0);
     step := EVENTS;
   end;
 end;
 
 -- Both lines share one region, whose bit is set once both zero writes are
 -- admitted
-ruleset w: WrIdx; l: Line do
+ruleset l: Line do
   rule "admit clear zero write"
-    step = ADMIT & !wr[w].valid & !zeroed[l]
+    step = ADMIT & !zeroed[l] & exists w: WrIdx do !wr[w].valid endexists
   ==>
   begin
-    age_all(l);
-    admit_write(w, l, ZERO_WR, 0);
+    stage_b_write(l);
+    hold(Q_ZERO_WR, l, 0);
     zeroed[l] := true;
     cleared := forall m: Line do zeroed[m] endforall;
     step := EVENTS;
   end;
 end;
 
--- A scrub of a line whose tail write has not issued is skipped, so that case
--- has no rule
-ruleset r: RdIdx; l: Line do
+ruleset l: Line do
   rule "admit scrub read"
-    step = ADMIT & !rd[r].valid & !scrub_busy() & !tail_pending(l)
+    step = ADMIT & !scrub_busy() & exists r: RdIdx do !rd[r].valid endexists
   ==>
   begin
-    admit_read(r, l, SCRUB);
-    rd[r].cancel := false;
+    hold(Q_SCRUB_RD, l, 0);
     step := EVENTS;
   end;
 end;
 
-ruleset r: RdIdx; w: WrIdx do
+-- The drop is decided from the cancel bit, which a write sets in its own
+-- stage B, so a write still in the request register has already set it
+ruleset r: RdIdx do
   rule "admit scrub write-back"
     step = ADMIT & rd[r].valid & rd[r].kind = SCRUB
-    & rd[r].phase = R_CORRECTED & !rd[r].cancel & !wr[w].valid
+    & rd[r].phase = R_CORRECTED & !rd[r].cancel
+    & exists w: WrIdx do !wr[w].valid endexists
   ==>
   var d: Age;
       l: Line;
@@ -371,7 +468,7 @@ ruleset r: RdIdx; w: WrIdx do
     l := rd[r].line;
     assert d = 0 "scrub write-back would replace a newer write";
     free_rd(r);
-    admit_write(w, l, SCRUB_WB, d);
+    hold(Q_SCRUB_WB, l, d);
     step := EVENTS;
   end;
 end;
@@ -486,6 +583,7 @@ end;
 -- uncleared again. Scrub entries carry on across the change.
 rule "region reassigned"
   step = ISSUE & cleared
+  & (!req_valid | req_kind = Q_SCRUB_RD | req_kind = Q_SCRUB_WB)
   & (forall r: RdIdx do
        rd[r].valid -> rd[r].kind = SCRUB
      endforall)
@@ -522,6 +620,7 @@ ruleset c: boolean do
     undefine fresh_wr;
     undefine issued_rd;
     undefine issued_wr;
+    release_req();
   end;
 end;
 
@@ -541,15 +640,17 @@ invariant "forwarding source stays allocated"
 
 invariant "DRAM holds the last write once every write has issued"
   forall l: Line do
-    (step = ISSUE & forall w: WrIdx do
-                      (wr[w].valid & wr[w].line = l) -> wr[w].phase != W_WAIT
-                    endforall)
+    (step = ISSUE & !(req_valid & !req_read() & req_line = l)
+     & forall w: WrIdx do
+         (wr[w].valid & wr[w].line = l) -> wr[w].phase != W_WAIT
+       endforall)
     -> dram[l] = 0
   endforall;
 
 -- ---- Progress ----
 liveness "every entry is freed"
-  forall r: RdIdx do !rd[r].valid endforall
+  !req_valid
+  & forall r: RdIdx do !rd[r].valid endforall
   & forall w: WrIdx do !wr[w].valid endforall;
 
 -- ---- Scenarios that must be reached ----
@@ -569,6 +670,17 @@ cover "write waits on an older read"
   exists w: WrIdx do
     exists r: RdIdx do wr[w].valid & wr[w].war[r] endexists
   endexists;
+
+cover "write allocated in the cycle its line's read issues its RD"
+  step = ALLOC & req_valid & req_kind = Q_HOST_WR & !isundefined(issued_rd)
+  & rd[issued_rd].valid & rd[issued_rd].line = req_line;
+
+cover "write-back pending while the write that cancels it waits"
+  step = ALLOC & req_valid & (req_kind = Q_HOST_WR | req_kind = Q_ZERO_WR)
+  & exists r: RdIdx do
+      rd[r].valid & rd[r].kind = SCRUB & rd[r].phase = R_CORRECTED
+      & rd[r].line = req_line & rd[r].cancel
+    endexists;
 
 -- Both come from an admission in the cycle of the older command's issue, and
 -- hold trivially with the bypass
