@@ -249,12 +249,13 @@ WR only for a queued write that is not blocked, write data done once after
 its WR, a forward copy done only after its local read, and a line freed only
 after its RD or local read. The properties watch one read and one write at a
 time, chosen by the solver at admission, and the first later write to the
-same line, so that they hold for every such pair. A cover run of 8 cycles,
-made once outside the target, reached each watched case (forward, read to
-DRAM, line freed, write behind a write and write behind a read) within 4
-cycles, so the bounded check is not vacuous. That cover run was made before
-allocation moved one cycle after stage B and was not repeated. The check takes
-about 2.5 to 3 CPU-minutes, most of it in the solver. Depth 13 reaches at most 12 entries of
+same line, so that they hold for every such pair. The target also runs a
+cover task of 8 cycles (``btor btormc``) with one cover statement per watched
+case: a forward, a read to DRAM, a line freed, a write behind a write, a write
+behind a read, and a write allocated in the cycle in which the watched read of
+its line issues its RD. Each is reached by cycle 5, counting the reset cycle as
+0, so the bounded check is not vacuous. The check takes 2.5 to 4.5
+CPU-minutes, most of it in the solver, and the cover task about 1 CPU-minute. Depth 13 reaches at most 12 entries of
 either kind, so a full table and the order of the port generations and
 epochs are not covered, and the lane, host and tag lookup is checked only at
 the moment the line is freed. In simulation the properties watch the next

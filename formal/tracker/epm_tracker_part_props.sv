@@ -259,4 +259,34 @@ module epm_tracker_part_props
     !i_rst_n || !war_watch_r || !read_watch_owes_r || !i_write_valid[war_watch_index_r] ||
     i_wr_blocked[war_watch_index_r]);
 
+  // ---- Reach ----
+  // Each watched case must occur within the depth, or the checks above hold
+  // vacuously. A write allocated in the cycle its line's watched read issues
+  // its RD is the case that needs the same-cycle issue bypass.
+`ifdef FORMAL
+  c_raw_forward :
+  cover property (@(posedge i_clk) i_rst_n && youngest_read && !write_watch_sent && i_read_forward);
+
+  c_raw_dram :
+  cover property (@(posedge i_clk) i_rst_n && youngest_read && write_watch_sent);
+
+  c_line_freed :
+  cover property (@(posedge i_clk) i_rst_n && read_watch_end);
+
+  c_waw_blocked :
+  cover property (@(posedge i_clk)
+    i_rst_n && waw_watch_r && !write_watch_sent_r && i_write_valid[waw_watch_index_r] &&
+    i_wr_blocked[waw_watch_index_r]);
+
+  c_war_blocked :
+  cover property (@(posedge i_clk)
+    i_rst_n && war_watch_r && read_watch_owes_r && i_write_valid[war_watch_index_r] &&
+    i_wr_blocked[war_watch_index_r]);
+
+  c_write_at_rd :
+  cover property (@(posedge i_clk)
+    i_rst_n && admit_write && i_write_found && read_watch_owes_r && read_watch_rd &&
+    (i_adm_dram == read_watch_line_r));
+`endif
+
 endmodule

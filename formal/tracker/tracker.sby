@@ -1,9 +1,16 @@
+[tasks]
+bmc
+cover
+
 [options]
-mode bmc
-depth 13
+bmc: mode bmc
+bmc: depth 13
+cover: mode cover
+cover: depth 8
 
 [engines]
-abc bmc3
+bmc: abc bmc3
+cover: btor btormc
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL epm_pkg.sv epm_pick_first.sv epm_tracker_part.sv epm_tracker_part_props.sv epm_tracker_part_bind.sv fv_epm_tracker_part.sv --top fv_epm_tracker_part
