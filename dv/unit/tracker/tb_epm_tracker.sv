@@ -205,6 +205,29 @@ module tb_epm_tracker;
   int directed_second_write;
   int directed_forwards_before;
 
+  // Same-cycle cases after the sequence
+  typedef enum int {
+    CASE_ISSUE,
+    CASE_SCRUB,
+    CASE_REJECT,
+    CASE_DONE
+  } hazard_case_e;
+
+  hazard_case_e hazard_case;
+  int hazard_step;
+  int hazard_wait;
+  int hazard_offset;
+  int hazard_sent;
+  int hazard_read_index;
+  int hazard_rd_due;
+  int hazard_rd_seen;
+  int hazard_alloc_seen;
+  int hazard_dropped_before;
+  int hazard_runs[CASE_DONE];
+  bit hazard_watch;
+  epm_dec_req_t hazard_line;
+  int forced_read[SC];
+
   // Clear of region 2
   int clear_stage;
   int clear_writes_pending;
@@ -491,11 +514,280 @@ module tb_epm_tracker;
         directed_wait++;
         if (rd_count[2] == 0 && wr_count[2] == 0) begin
           directed_step++;
-          traffic_on = 1'b1;
         end else if (directed_wait > 500) begin
           fail("write, read, write sequence did not drain (hang)");
         end
       end
+      default: ;
+    endcase
+  endtask
+
+  // ---- Same-cycle cases ----
+  // A write allocated in the cycle an older read of its line issues its RD,
+  // and a cycle either side. A scrub write-back in stage B one to three
+  // cycles after a host write to its line. Rejects and dropped write-backs
+  // in stage B followed by a full partition of admissions.
+  localparam int HAZARD_LIMIT = 2000;
+  localparam int ISSUE_SC = 1;
+  localparam int SCRUB_SC = 0;
+  localparam int REJECT_SC = 3;
+  localparam int REJECTS = 50;
+  localparam int ISSUE_FIRST_OFFSET = -1;
+  localparam int ISSUE_LAST_OFFSET = 2;
+  localparam int SCRUB_FIRST_GAP = 1;
+  localparam int SCRUB_LAST_GAP = 3;
+
+  function automatic bit partition_idle(int sc);
+    return rd_count[sc] == 0 && wr_count[sc] == 0 && held.size() == 0 && adm_valid == '0 &&
+        !local_expect[sc] && local_due[sc].size() == 0;
+  endfunction
+
+  task automatic send_host(int k, int lane, epm_dec_req_t line_req, bit is_write, bit stale);
+    epm_dec_req_t req;
+    int           tag;
+    tag = free_tag(lane);
+    if (tag < 0) fail("no free tag for a directed request");
+    req                  = line_req;
+    req.source           = SRC_HOST;
+    req.is_write         = is_write;
+    req.stale            = stale;
+    req.cls              = CLASS_BW;
+    req.lane             = epm_lane_t'(lane);
+    req.host             = epm_host_t'(lane);
+    req.tag              = epm_tag_t'(tag);
+    req.uncleared        = 1'b0;
+    tag_state[lane][tag] = 1;
+    drive_grant(k, req, random_line());
+  endtask
+
+  task automatic send_scrub(epm_dec_req_t line_req, bit is_write, epm_line_t data);
+    epm_dec_req_t req;
+    req          = line_req;
+    req.source   = SRC_SCRUB;
+    req.is_write = is_write;
+    req.cls      = CLASS_BW;
+    drive_grant(0, req, data);
+  endtask
+
+  task automatic hazard_timeout(string what);
+    hazard_wait++;
+    if (hazard_wait > HAZARD_LIMIT) begin
+      fail($sformatf("%s did not drain within %0d cycles (hang)", what, HAZARD_LIMIT));
+    end
+  endtask
+
+  task automatic next_case(hazard_case_e next);
+    hazard_case = next;
+    hazard_step = 0;
+    hazard_wait = 0;
+    hazard_sent = 0;
+  endtask
+
+  task automatic drive_issue_case();
+    case (hazard_step)
+      // Read R of the line, held in the queue
+      0: begin
+        if (!partition_idle(ISSUE_SC)) return;
+        hazard_line          = host_lines[1][ISSUE_SC][0];
+        sched_hold[ISSUE_SC] = 1'b1;
+        hazard_rd_seen       = -1;
+        hazard_alloc_seen    = -1;
+        hazard_watch         = 1'b1;
+        send_host(0, 1, hazard_line, 1'b0, 1'b0);
+        hazard_wait = 0;
+        hazard_step = 1;
+      end
+
+      // Write W of the line, with R's RD placed relative to W's allocation
+      1: begin
+        hazard_wait++;
+        if (hazard_wait < 4) return;
+        if (sched_reads[ISSUE_SC].size() != 1) fail("directed read not queued for its RD");
+        hazard_read_index = sched_reads[ISSUE_SC][0];
+        send_host(0, 1, hazard_line, 1'b1, 1'b0);
+        hazard_rd_due = int'(cycle) + 1 + hazard_offset;
+        if (hazard_offset < 0) forced_read[ISSUE_SC] = hazard_read_index;
+        hazard_wait = 0;
+        hazard_step = 2;
+      end
+
+      2: begin
+        if (int'(cycle) == hazard_rd_due) forced_read[ISSUE_SC] = hazard_read_index;
+        if (int'(cycle) > hazard_rd_due) begin
+          sched_hold[ISSUE_SC] = 1'b0;
+          hazard_step          = 3;
+        end
+      end
+
+      // Both entries must free
+      3: begin
+        hazard_timeout($sformatf("write with its read's RD at offset %0d", hazard_offset));
+        if (!partition_idle(ISSUE_SC)) return;
+        if (hazard_rd_seen - hazard_alloc_seen != hazard_offset) begin
+          fail($sformatf(
+               "RD came %0d cycles after the write's allocation, expected %0d",
+               hazard_rd_seen - hazard_alloc_seen,
+               hazard_offset
+               ));
+        end
+        hazard_watch = 1'b0;
+        send_host(0, 1, hazard_line, 1'b0, 1'b0);
+        hazard_wait = 0;
+        hazard_step = 4;
+      end
+
+      // A later read returns W's data, checked by the line monitor
+      4: begin
+        hazard_timeout("read after the write");
+        if (!partition_idle(ISSUE_SC)) return;
+        hazard_runs[CASE_ISSUE]++;
+        if (hazard_offset < ISSUE_LAST_OFFSET) begin
+          hazard_offset++;
+          hazard_step = 0;
+        end else begin
+          hazard_offset = SCRUB_FIRST_GAP;
+          next_case(CASE_SCRUB);
+        end
+      end
+      default: ;
+    endcase
+  endtask
+
+  task automatic drive_scrub_case();
+    case (hazard_step)
+      // Scrub read of the line
+      0: begin
+        if (!partition_idle(SCRUB_SC) || scrub_open || scrub_wb_pending) return;
+        hazard_line = host_lines[2][SCRUB_SC][1];
+        send_scrub(hazard_line, 1'b0, '0);
+        hazard_wait = 0;
+        hazard_step = 1;
+      end
+
+      // Host write W once the scrub line is back, in stage B in cycle c
+      1: begin
+        hazard_timeout("scrub read");
+        if (!scrub_wb_pending) return;
+        send_host(0, 2, hazard_line, 1'b1, 1'b0);
+        hazard_rd_due = int'(cycle) + hazard_offset;
+        hazard_step   = 2;
+      end
+
+      // The write-back in stage B in cycle c + gap must be dropped
+      2: begin
+        if (int'(cycle) != hazard_rd_due) return;
+        hazard_dropped_before = scrub_wb_dropped;
+        scrub_wb_pending      = 1'b0;
+        send_scrub(scrub_req, 1'b1, scrub_value);
+        hazard_step = 3;
+      end
+
+      3: begin
+        if (scrub_wb_dropped != hazard_dropped_before + 1) begin
+          fail("directed write-back not expected to drop");
+        end
+        hazard_wait = 0;
+        hazard_step = 4;
+      end
+
+      // A later read returns W's data, checked by the line monitor
+      4: begin
+        hazard_timeout("write after a scrub read");
+        if (!partition_idle(SCRUB_SC)) return;
+        send_host(0, 2, hazard_line, 1'b0, 1'b0);
+        hazard_wait = 0;
+        hazard_step = 5;
+      end
+
+      5: begin
+        hazard_timeout("read after the dropped write-back");
+        if (!partition_idle(SCRUB_SC)) return;
+        hazard_runs[CASE_SCRUB]++;
+        if (hazard_offset < SCRUB_LAST_GAP) begin
+          hazard_offset++;
+          hazard_step = 0;
+        end else begin
+          next_case(CASE_REJECT);
+        end
+      end
+      default: ;
+    endcase
+  endtask
+
+  task automatic drive_reject_case();
+    case (hazard_step)
+      0: begin
+        if (!partition_idle(REJECT_SC)) return;
+        sched_hold[REJECT_SC] = 1'b1;
+        hazard_step = 1;
+      end
+
+      // One reject a cycle, by turns: ACCESS write and read, stale write and
+      // read, and a write-back with no scrub read of its line
+      1: begin
+        case (hazard_sent % 5)
+          0: send_host(0, 0, bad_lines[REJECT_SC][0], 1'b1, 1'b0);
+          1: send_host(0, 0, bad_lines[REJECT_SC][0], 1'b0, 1'b0);
+          2: send_host(0, 0, host_lines[0][REJECT_SC][1], 1'b1, 1'b1);
+          3: send_host(0, 0, host_lines[0][REJECT_SC][1], 1'b0, 1'b1);
+          default: send_scrub(host_lines[1][REJECT_SC][2], 1'b1, random_line());
+        endcase
+        hazard_sent++;
+        if (hazard_sent == REJECTS) begin
+          hazard_sent = 0;
+          hazard_step = 2;
+        end
+      end
+
+      // Every entry of the partition, reads first
+      2: begin
+        bit is_write;
+        int lane;
+        is_write = (hazard_sent >= ENTRIES);
+        lane     = is_write ? 1 : 0;
+        if (!entry_free(REJECT_SC, is_write)) begin
+          fail($sformatf(
+               "%s %0d of %0d found no free entry after the rejects",
+               is_write ? "write" : "read",
+               hazard_sent % ENTRIES,
+               ENTRIES
+               ));
+        end
+        send_host(0, lane, host_lines[lane][REJECT_SC][hazard_sent%LINES_PER_SC], is_write, 1'b0);
+        hazard_sent++;
+        if (hazard_sent == 2 * ENTRIES) begin
+          hazard_wait = 0;
+          hazard_step = 3;
+        end
+      end
+
+      3: begin
+        hazard_wait++;
+        if (hazard_wait < 3) return;
+        if (free_read[REJECT_SC] != 0 || free_write[REJECT_SC] != 0) begin
+          fail("free counts not zero with every entry admitted");
+        end
+        sched_hold[REJECT_SC] = 1'b0;
+        hazard_wait = 0;
+        hazard_step = 4;
+      end
+
+      4: begin
+        hazard_timeout("full partition");
+        if (!partition_idle(REJECT_SC)) return;
+        hazard_runs[CASE_REJECT]++;
+        next_case(CASE_DONE);
+        traffic_on = 1'b1;
+      end
+      default: ;
+    endcase
+  endtask
+
+  task automatic drive_hazard_cases();
+    case (hazard_case)
+      CASE_ISSUE: drive_issue_case();
+      CASE_SCRUB: drive_scrub_case();
+      CASE_REJECT: drive_reject_case();
       default: ;
     endcase
   endtask
@@ -583,6 +875,8 @@ module tb_epm_tracker;
 
       if (directed_step < 6) begin
         drive_directed();
+      end else if (hazard_case != CASE_DONE) begin
+        drive_hazard_cases();
       end else begin
         drive_random_grants(!traffic_on);
       end
@@ -595,7 +889,19 @@ module tb_epm_tracker;
         end else if (rng.below(1000) < 5) begin
           sched_stall[sc] = rng.below(151);
         end
-        if (!sched_hold[sc] && sched_stall[sc] == 0 && rng.below(100) < 60) begin
+        if (forced_read[sc] >= 0) begin
+          int position;
+          position = -1;
+          foreach (sched_reads[sc][i]) begin
+            if (sched_reads[sc][i] == forced_read[sc]) position = i;
+          end
+          if (position < 0) fail("forced RD for a read that is not queued");
+          col_issue[sc].valid    = 1'b1;
+          col_issue[sc].is_write = 1'b0;
+          col_issue[sc].index    = epm_entry_t'(forced_read[sc]);
+          sched_reads[sc].delete(position);
+          forced_read[sc] = -1;
+        end else if (!sched_hold[sc] && sched_stall[sc] == 0 && rng.below(100) < 60) begin
           int ready_writes[$];
           ready_writes.delete();
           foreach (sched_writes[sc][i]) begin
@@ -818,6 +1124,7 @@ module tb_epm_tracker;
           fail("RD issued for a read that needs none");
         rd_needs_rd[sc][index] = 1'b0;
         for (int w = 0; w < ENTRIES; w++) wr_war[sc][w][index] = 1'b0;
+        if (hazard_watch && rd_key[sc][index] == key_of(hazard_line)) hazard_rd_seen = int'(cycle);
         last_line_due[sc] = (last_line_due[sc] > int'(cycle) + 4) ? last_line_due[sc] :
             int'(cycle) + 4 + rng.below(21);
         line_due[sc].push_back(last_line_due[sc]);
@@ -910,6 +1217,7 @@ module tb_epm_tracker;
         wr_war[sc][index][r] = rd_live[sc][r] && rd_needs_rd[sc][r] && (rd_key[sc][r] == entry.key);
       end
       youngest_write[entry.key] = index;
+      if (hazard_watch && entry.key == key_of(hazard_line)) hazard_alloc_seen = int'(cycle);
       live_epoch[entry.epoch]++;
       busy_expect[entry.epoch] = 1'b1;
       idle_expect[entry.epoch] = 1'b0;
@@ -1021,7 +1329,7 @@ module tb_epm_tracker;
         rsp_expect[k].opcode = req.is_write ? OPC_WRITE : OPC_READ;
         rsp_expect[k].host   = req.host;
         rsp_expect[k].tag    = req.tag;
-        if (!owner_ok(req)) begin
+        if (!owner_ok(req) || req.stale) begin
           rejects++;
           haddr_expect[k] = haddr_of[key];
           rsp_expect[k].valid  = 1'b1;
@@ -1219,6 +1527,9 @@ module tb_epm_tracker;
     drop_expect   = '0;
     idle_expect   = '0;
     busy_expect   = '0;
+    forced_read   = '{default: -1};
+    hazard_case   = CASE_ISSUE;
+    hazard_offset = ISSUE_FIRST_OFFSET;
 
     // Extent table and one clearing extent with regions 0 and 1 cleared
     extents       = '0;
@@ -1245,7 +1556,12 @@ module tb_epm_tracker;
 
     // Directed sequence first, then random traffic
     wait (traffic_on);
-    $display("tb_epm_tracker: write, read, write sequence drained at cycle %0d", cycle);
+    $display("tb_epm_tracker: directed sequences drained at cycle %0d", cycle);
+    if (hazard_runs[CASE_ISSUE] != ISSUE_LAST_OFFSET - ISSUE_FIRST_OFFSET + 1 ||
+        hazard_runs[CASE_SCRUB] != SCRUB_LAST_GAP - SCRUB_FIRST_GAP + 1 ||
+        hazard_runs[CASE_REJECT] != 1) begin
+      fail("a same-cycle case did not run");
+    end
     wait (cycle >= RANDOM_CYCLES);
     traffic_on = 1'b0;
 
