@@ -162,10 +162,28 @@ buffer slot and never goes to the DRAM. A new write records the older reads to i
 line that will issue a RD and waits until they have. Commands that have issued are
 ordered by the DRAM.
 
+A request is admitted in its stage B cycle and allocated in the next one, from a
+request register per partition. The same-line compare of the allocation cycle
+reads registered entry fields, and a RD or WR issued in that same cycle counts as
+issued. A write allocated in the cycle an older read of its line issues its RD
+therefore records no wait on it, and a write-after-read bit is cleared only by the
+RD of its read. A read is never freed before its RD, so no bit can outlive its
+read. One request per partition passes stage B a cycle, so the request in the
+register is never on the line of the request in stage B.
+
+The free counts seen by stage A are taken in stage B, a cycle ahead of the
+allocation. A request that stage B rejects (ACCESS at the recheck, a stale
+header, or a dropped scrub write-back) takes no entry and leaves both counts
+unchanged. A rejected write still writes its data into the free slot picked in
+stage B, and that slot stays free.
+
 Every entry records the drain epoch of its admission and the generation of its
-lane. A release flips the epoch and waits until no entry of the old epoch is left.
-A port reset flips the lane's generation, and the port stays closed until no entry
-of the old generation is left.
+lane. Both are sampled in stage B and travel with the request register, which
+counts toward its epoch and lane like an entry. A request in stage B also counts
+toward the current epoch in that cycle, whether it is accepted or not. A release
+flips the epoch and waits until no entry of the old epoch is left. A port reset
+flips the lane's generation, and the port stays closed until no entry of the old
+generation is left.
 
 5 Scheduling and Timing
 =======================
@@ -292,6 +310,13 @@ read whose line is no longer owned is served by zero fill, and a scrub write-bac
 is dropped if its line is no longer owned or if a write to the line was admitted
 after the scrub read. Scrub entries carry the drain epoch, so a release also
 waits for them.
+
+The drop is decided in stage B and does not use the allocation compare. The
+tracker keeps the line of the last scrub read admitted and a hit bit, set at the
+end of the stage B cycle of any host or clear write to that line. A write-back
+in stage B one cycle after such a write, while the write is still in the request
+register, already sees the bit. A write-back to a line other than the one kept
+is dropped as well.
 
 A scrub detection is recognised by where its line went. The tracker hands a
 scrub line to the walker in the cycle it takes the line from the data path, and

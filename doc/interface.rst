@@ -254,6 +254,10 @@ of a region is written twice in one clear.
 =======================
 
 Requests are admitted into the transaction tracker one or two per core cycle.
+A request is admitted in the core cycle in which it passes the recheck of
+admission stage B (section 12.4). Admission order, the write completion, the
+requests that a Release waits for and the drop of a scrub write-back all refer
+to that cycle, although the tracker entry is allocated one cycle later.
 Within one host, one class and one lane, requests are admitted in arrival order,
 with the single exception of a write to an uncleared region below. Nothing else
 is ordered, so two requests of different hosts, different classes or different
@@ -461,9 +465,11 @@ A scrub read that finds only correctable beats is followed by a write-back of th
 corrected line. A line with an uncorrectable beat is not written back. The
 write-back is dropped at admission if any other write to the line was admitted
 after the scrub read, or if the line is no longer owned (its extent is not Active
-or Clearing, or its region has not been cleared). A scrub read that reaches
-admission after its line stopped being owned is served by zero fill, so it makes
-no DRAM access and no detection. A scrub write therefore never lands in a Free,
+or Clearing, or its region has not been cleared). A host or clear write admitted
+in cycle c therefore drops a write-back that reaches stage B in cycle c + 1 or
+later, although the write's entry is allocated only in cycle c + 1. A scrub read
+that reaches admission after its line stopped being owned is served by zero
+fill, so it makes no DRAM access and no detection. A scrub write therefore never lands in a Free,
 Draining or uncleared line.
 
 6 Extent Commands
@@ -1020,6 +1026,9 @@ and 32 writes. A request enters its subchannel queue one core cycle after
 admission stage B, in the cycle in which its tracker entry is allocated, and the
 write completion of a host write leaves admission in that same cycle. A read served from a buffered write or by zero
 fill never enters the queue. A request leaves the queue when its RD or WR issues.
+An entry counts as taken from the request's stage B cycle. A request that stage B
+rejects, and a dropped scrub write-back, take no entry and leave the free counts
+of the condition below unchanged.
 Zero writes of the clear and scrub requests are queued like host requests of the
 bandwidth class.
 
