@@ -550,6 +550,26 @@ module epm_tracker_part
   ) - int'(admit_write))
   else $error("epm_tracker_part: free write count does not match the entries");
 
+  // A wait that outlives the command it waits for is never cleared
+  logic wait_stale;
+
+  always_comb begin
+    wait_stale = 1'b0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (write_valid_r[i] && ((write_war_r[i] & ~read_needs_rd_r) != '0)) begin
+        wait_stale = 1'b1;
+      end
+      if (write_valid_r[i] && write_waits_r[i] &&
+          (!write_valid_r[write_waits_for_r[i]] || write_issued_r[write_waits_for_r[i]])) begin
+        wait_stale = 1'b1;
+      end
+    end
+  end
+
+  a_waits_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !wait_stale)
+  else $error("epm_tracker_part: a write waits for a command that has already issued");
+
   a_tail_once_per_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) admit_write |-> $countones(
       write_match & ~write_freed & write_tail_r
