@@ -141,9 +141,14 @@ group's position. A demand walk keeps its region until the last write has been
 admitted, because only then is the map bit set. The QoS unit raises the demand
 of one parked write at a time and moves to the next waiting park after four
 cycles, and each park is released by the done event of its own region,
-whichever demand raised it. A demand that finds every walk busy waits in the
-engine until a walk is free or the next demand arrives, and in the second case
-it comes back on the next turn of its park.
+whichever demand raised it. The engine registers the demand at its input and
+resolves it in the next cycle, so a demand that needs no clear is answered by a
+done event two cycles after it is raised, or later while region completions
+take the done event. A demand whose region completes in the cycle it is
+registered is answered by that completion's done event alone. A demand that
+finds every walk busy waits in the engine until a walk is free or the next
+demand arrives, and in the second case it comes back on the next turn of its
+park.
 
 4 Tracker and Hazards
 =====================

@@ -126,19 +126,31 @@ module epm_clear_engine
   assign o_finish_extent = slot_extent_r[head.slot];
 
   // ---- Demand intake ----
-  // A demand stays raised until it is answered, so only a new extent and
-  // region, or a rise after a gap, is taken. It is resolved in the cycle it
-  // arrives, and one that finds every demand walk busy is held in pend_r until
-  // a walk is free or the next demand replaces it.
-  epm_region_evt_t demand_seen_r;
+  // The demand is registered on arrival, so that the demand port does not
+  // reach the walk registers in one cycle, and is resolved in the next cycle
+  // against the walks and maps of that cycle. A demand stays raised until it
+  // is answered, so only a new extent and region, or a rise after a gap, is
+  // taken. One that finds every demand walk busy is held in pend_r until a
+  // walk is free or the next demand replaces it.
+  epm_region_evt_t demand_r;
+  logic            demand_new_r;
   epm_region_evt_t pend_r;
   epm_region_evt_t reply_r;
-  logic            demand_new;
+  epm_region_evt_t done_r;
   epm_region_evt_t current;
 
-  assign demand_new = i_demand.valid && !(demand_seen_r.valid &&
-      (demand_seen_r.extent == i_demand.extent) && (demand_seen_r.region == i_demand.region));
-  assign current = demand_new ? i_demand : pend_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      demand_r     <= '0;
+      demand_new_r <= 1'b0;
+    end else begin
+      demand_r <= i_demand;
+      demand_new_r <= i_demand.valid && !(demand_r.valid &&
+          (demand_r.extent == i_demand.extent) && (demand_r.region == i_demand.region));
+    end
+  end
+
+  assign current = demand_new_r ? demand_r : pend_r;
 
   // ---- Demand resolution ----
   epm_clear_group_t                                         background_r;
@@ -162,6 +174,8 @@ module epm_clear_engine
   logic                                                     pend_reply;
   logic              [      GROUP_W-1:0]                    pend_member;
   logic              [REGION_LINE_W-1:0]                    resume_count;
+  logic                                                     pend_answer;
+  logic                                                     done_echo;
   logic                                                     reply_go;
   logic                                                     demanded_start;
   logic                                                     pend_wait;
@@ -242,7 +256,13 @@ module epm_clear_engine
     end
   end
 
-  assign reply_go = current.valid && pend_reply;
+  // A demand for the region of this cycle's done event is answered by that
+  // event and sends no second one. This happens when the region completes in
+  // the cycle its demand is registered.
+  assign pend_answer = current.valid && pend_reply;
+  assign done_echo = done_r.valid && (done_r.extent == current.extent) &&
+      (done_r.region == current.region);
+  assign reply_go = pend_answer && !done_echo;
   assign pend_wait = current.valid && !pend_reply && !pend_in_group &&
       (pend_walked || pend_in_demanded);
   assign demanded_start = current.valid && !pend_reply && free_valid &&
@@ -255,14 +275,11 @@ module epm_clear_engine
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      demand_seen_r <= '0;
-      pend_r        <= '0;
-      reply_r       <= '0;
+      pend_r  <= '0;
+      reply_r <= '0;
     end else begin
-      demand_seen_r <= i_demand;
-
       pend_r <= current;
-      if (reply_go || pend_wait || demanded_start) begin
+      if (pend_answer || pend_wait || demanded_start) begin
         pend_r.valid <= 1'b0;
       end
 
@@ -621,8 +638,6 @@ module epm_clear_engine
   end
 
   // ---- Done events ----
-  epm_region_evt_t done_r;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       done_r <= '0;

@@ -205,6 +205,8 @@ module tb_epm_extent_mgr
   int                dem_last_extent = -1;
   int                dem_last_region = -1;
   bit                dem_last_reply_expected = 1'b0;
+  bit                dem_pulse = 1'b0;
+  int                pulses = 0;
 
   // Idle flags reach the manager idle_delay cycles after the admissions
   // they count, up to the three cycles the drain rule allows for
@@ -223,6 +225,15 @@ module tb_epm_extent_mgr
   int                races = 0;
   bit                collide_mode = 1'b0;
   int                collisions = 0;
+
+  // Demands raised in the cycle their region completes, each answered by the
+  // completion's own done event and no other
+  bit                finish_mode = 1'b0;
+  int                finishes = 0;
+  int                finish_extent = -1;
+  int                finish_region = -1;
+  int                finish_until = 0;
+  int                finish_dones = 0;
 
   // Several demands at once, each shown for MULTI_TURN cycles in turn
   typedef struct {
@@ -262,6 +273,7 @@ module tb_epm_extent_mgr
   int unsigned   seen_clear_complete = 0;
   int unsigned   seen_demand_walk = 0;
   int unsigned   seen_demand_reply = 0;
+  int            reply_longest = 0;
   int unsigned   seen_demand_marked = 0;
   int unsigned   seen_reset_mid = 0;
 
@@ -459,6 +471,18 @@ module tb_epm_extent_mgr
       end
     end
 
+    // Demand raised as its region completed
+    if (clear_done.valid && int'(clear_done.extent) == finish_extent &&
+        int'(clear_done.region) == finish_region && cycle <= finish_until) begin
+      finish_dones++;
+      if (finish_dones > 1)
+        fail($sformatf(
+             "second done event for extent %0d region %0d, demanded as it completed",
+             finish_extent,
+             finish_region
+             ));
+    end
+
     // Any other done event answers a demand
     if (clear_done.valid && !done_matched && multi_mode) begin
       bit asked;
@@ -596,12 +620,36 @@ module tb_epm_extent_mgr
       end
     end
 
+    // Demand registered in the cycle its region completes
+    if (finish_mode && !dem_on && due_next.size() != 0 && cycle >= dem_low_until) begin
+      dem_extent              = due_next[0].extent;
+      dem_region              = due_next[0].region;
+      dem_on                  = 1'b1;
+      dem_pulse               = 1'b0;
+      dem_raised_at           = cycle;
+      dem_last_extent         = dem_extent;
+      dem_last_region         = dem_region;
+      dem_reply_expected      = 1'b0;
+      dem_watch               = 1'b0;
+      dem_stale_seen          = 1'b0;
+      dem_last_reply_expected = 1'b0;
+      finish_extent           = dem_extent;
+      finish_region           = dem_region;
+      finish_until            = cycle + 2 * DEMAND_REPLY_LIMIT;
+      finish_dones            = 0;
+      finishes++;
+    end
+
     // Demand, held until answered or until its extent leaves the slots
     if (dem_on) begin
       bit answered;
       answered = clear_done.valid && int'(clear_done.extent) == dem_extent &&
           int'(clear_done.region) == dem_region;
-      if (answered && dem_reply_expected) seen_demand_reply++;
+      if (answered && dem_reply_expected) begin
+        seen_demand_reply++;
+        if (int'(cycle) - dem_raised_at > reply_longest)
+          reply_longest = int'(cycle) - dem_raised_at;
+      end
       if (answered && !dem_reply_expected && tenure.exists(dem_extent) && dem_watch)
         seen_demand_marked++;
       if (dem_reply_expected && !answered && cycle > dem_raised_at + DEMAND_REPLY_LIMIT)
@@ -637,6 +685,7 @@ module tb_epm_extent_mgr
       dem_watch               = 1'b0;
       dem_stale_seen          = 1'b0;
       dem_last_reply_expected = 1'b1;
+      dem_pulse               = 1'b0;
       collisions++;
     end else if (race_fire) begin
       race_fire = 1'b0;
@@ -651,6 +700,8 @@ module tb_epm_extent_mgr
       dem_watch = !dem_reply_expected && tenure[dem_extent].next_count[dem_region] < LINES;
       dem_stale_seen = 1'b0;
       dem_last_reply_expected = dem_reply_expected;
+      dem_pulse = ($urandom_range(0, 1) != 0);
+      if (dem_pulse) pulses++;
     end else if (demands_on && cycle >= dem_low_until && $urandom_range(0, 199) == 0) begin
       int pick;
       pick = $urandom_range(0, 9);
@@ -675,8 +726,12 @@ module tb_epm_extent_mgr
           tenure[dem_extent].next_count[dem_region] < LINES;
       dem_stale_seen = 1'b0;
       dem_last_reply_expected = dem_reply_expected;
+      dem_pulse = ($urandom_range(0, 3) == 0);
+      if (dem_pulse) pulses++;
     end
-    demand.valid  = dem_on;
+
+    // A pulse is shown for one cycle only and is still followed to its answer
+    demand.valid  = dem_on && !(dem_pulse && cycle != dem_raised_at);
     demand.extent = 9'(dem_extent);
     demand.region = 12'(dem_region);
 
@@ -1049,9 +1104,18 @@ module tb_epm_extent_mgr
     settle_clears(4 * CLEAR_REGIONS * LINES);
     collide_mode = 1'b0;
 
+    // Demands raised in the cycle their region completes
+    finish_mode  = 1'b1;
+    for (int round = 0; round < 2; round++) begin
+      run(EXTCMD_RELEASE, DIRECTED_FIRST + 1, 2, 1'b0, EXTRES_OK);
+      run(EXTCMD_ADD, DIRECTED_FIRST + 1, 2, 1'b0, EXTRES_OK);
+      settle_clears(4 * CLEAR_REGIONS * LINES);
+    end
+    finish_mode = 1'b0;
+
     // A request admitted in the last cycle before the flip, with idle flags
     // as late as the drain rule allows and nothing else in flight
-    idle_delay   = 3;
+    idle_delay  = 3;
     for (int round = 0; round < 3; round++) begin
       wait_cycles(100);
       if (live.size() != 0) fail("requests still in flight before the flip race");
@@ -1249,11 +1313,15 @@ module tb_epm_extent_mgr
     $display(
         "demands shown in turn: %0d answered, %0d demand writes beside another demanded region",
         multi_answered, multi_parallel);
+    $display("demands shown for one cycle %0d, demands raised as their region completed %0d",
+             pulses, finishes);
+    $display("longest reply to a demand that needs no clear: %0d cycles", reply_longest);
     if (seen_result[0] == 0 || seen_result[1] == 0 || seen_result[2] == 0 || seen_release_active == 0 ||
         seen_release_clearing == 0 || seen_reassign_active == 0 || seen_reassign_clearing == 0 ||
         seen_busy_four == 0 || seen_drain_wait == 0 || seen_clear_complete == 0 ||
         seen_demand_walk == 0 || seen_demand_reply == 0 || seen_reset_mid == 0 || races < 8 ||
-        collisions < 4 || injected < 3 || multi_answered < 20 || multi_parallel == 0)
+        collisions < 4 || injected < 3 || multi_answered < 20 || multi_parallel == 0 ||
+        pulses < 8 || finishes < 4)
       fail("a required case was never reached");
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
