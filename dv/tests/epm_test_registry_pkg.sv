@@ -15,6 +15,7 @@ package epm_test_registry_pkg;
     if (test == null) test = epm_tests_feature_pkg::make_test(name, env);
     if (test == null) test = epm_tests_corner_pkg::make_test(name, env);
     if (test == null) test = epm_tests_port_pkg::make_test(name, env);
+    if (test == null) test = epm_tests_maint_pkg::make_test(name, env);
     return test;
   endfunction
 
