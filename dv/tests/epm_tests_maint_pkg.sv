@@ -20,19 +20,19 @@ package epm_tests_maint_pkg;
   // Register fields
   // ==========================================================================
 
-  localparam int KIND_CE     = 0;
-  localparam int KIND_UE     = 1;
+  localparam int KIND_CE = 0;
+  localparam int KIND_UE = 1;
   localparam int CLEAR_REARM = 4;
-  localparam int COUNT_MAX   = 65535;
+  localparam int COUNT_MAX = 65535;
 
   // FIRST_INFO: VALID 0, KIND 2:1, SCRUB 3, SC 5:4, RANK 6, BG 10:8,
   // BANK 13:12, HOST 19:16, SYNDROME 31:24. FIRST_RC: ROW 16:0, ENTRY 21:17,
   // COL 29:24. Every other bit reads zero.
   localparam logic [31:0] INFO_UNLISTED = 32'h00F0_C880;
-  localparam logic [31:0] RC_UNLISTED   = 32'hC0C0_0000;
+  localparam logic [31:0] RC_UNLISTED = 32'hC0C0_0000;
 
-  localparam int FWQ_COUNT_W       = 5;
-  localparam int STATUS_FWQ_IDLE   = 8;
+  localparam int FWQ_COUNT_W = 5;
+  localparam int STATUS_FWQ_IDLE = 8;
 
   // ==========================================================================
   // Base of the error log tests
@@ -77,22 +77,30 @@ package epm_tests_maint_pkg;
       env.apb.read(REG_FIRST_HA_LO, low);
       env.apb.read(REG_FIRST_HA_HI, high);
       syndrome = info[31:24];
-      if (!info[0] || int'(info[2:1]) != kind || info[3] != scrub ||
-          info[5:4] != dline_sc(dline) || info[6] != dram.rank || info[10:8] != dram.bg ||
-          info[13:12] != dram.bank || info[19:16] != 4'h0 || row_col[16:0] != dram.row ||
-          row_col[29:24] != dram.col) begin
+      if (!info[0] || int'(info[2:1]) != kind || info[3] != scrub || info[5:4] != dline_sc(
+              dline
+          ) || info[6] != dram.rank || info[10:8] != dram.bg || info[13:12] != dram.bank ||
+              info[19:16] != 4'h0 || row_col[16:0] != dram.row || row_col[29:24] != dram.col) begin
         epm_log::error($sformatf(
                        "%s: capture 0x%08h 0x%08h, expected a %s %s detection at %s",
-                       what, info, row_col, scrub ? "scrub" : "host",
-                       kind == KIND_UE ? "UE" : "CE", dline_text(dline)));
+                       what,
+                       info,
+                       row_col,
+                       scrub ? "scrub" : "host",
+                       kind == KIND_UE ? "UE" : "CE",
+                       dline_text(
+                           dline
+                       )
+                       ));
       end
       if ((info & INFO_UNLISTED) != 0 || (row_col & RC_UNLISTED) != 0) begin
-        epm_log::error($sformatf("%s: unlisted capture bits set in 0x%08h 0x%08h", what, info,
-                                 row_col));
+        epm_log::error($sformatf(
+                       "%s: unlisted capture bits set in 0x%08h 0x%08h", what, info, row_col));
       end
       if (low != 0 || high != 0) begin
-        epm_log::error($sformatf("%s: host address 0x%08h_%08h captured for an ECC detection",
-                                 what, high, low));
+        epm_log::error($sformatf(
+                       "%s: host address 0x%08h_%08h captured for an ECC detection", what, high, low
+                       ));
       end
     endtask
   endclass
@@ -114,11 +122,11 @@ package epm_tests_maint_pkg;
     localparam int SCRUB_CE_LINE = 2;
     localparam int SCRUB_UE_LINE = 3;
 
-    int          host;
-    epm_host_req writes  [LINES];
-    epm_dline_t  dlines  [LINES];
-    int          next_line;
-    logic [7:0]  data_column[DATA_BEAT_W];
+    int                host;
+    epm_host_req       writes     [      LINES];
+    epm_dline_t        dlines     [      LINES];
+    int                next_line;
+    logic        [7:0] data_column[DATA_BEAT_W];
 
     function new(input epm_env env);
       super.new(env);
@@ -160,14 +168,22 @@ package epm_tests_maint_pkg;
       counter(REG_ERR_UE, ue_after);
       if (ce_after - ce_before != (uncorrectable ? 0 : 1) ||
           ue_after - ue_before != (uncorrectable ? 1 : 0)) begin
-        epm_log::error($sformatf("%s: CE +%0d UE +%0d, expected one %s", what,
-                                 ce_after - ce_before, ue_after - ue_before,
-                                 uncorrectable ? "UE" : "CE"));
+        epm_log::error($sformatf(
+                       "%s: CE +%0d UE +%0d, expected one %s",
+                       what,
+                       ce_after - ce_before,
+                       ue_after - ue_before,
+                       uncorrectable ? "UE" : "CE"
+                       ));
       end
       env.apb.read(REG_INT_STATUS, status);
       if (status[IRQ_CE] != !uncorrectable || status[IRQ_UE] != uncorrectable) begin
-        epm_log::error($sformatf("%s: INT_STATUS 0x%02h, expected only the %s bit of the two", what,
-                                 status, uncorrectable ? "UE" : "CE"));
+        epm_log::error($sformatf(
+                       "%s: INT_STATUS 0x%02h, expected only the %s bit of the two",
+                       what,
+                       status,
+                       uncorrectable ? "UE" : "CE"
+                       ));
       end
       check_ecc_capture(uncorrectable ? KIND_UE : KIND_CE, 1'b0, dline, what, syndrome);
       if (known && syndrome != expected) begin
@@ -181,21 +197,21 @@ package epm_tests_maint_pkg;
     // Faults in the check bits of one beat
     task check_bits_case(input int beat, input logic [7:0] bits);
       logic [7:0] syndrome;
-      ecc_case($sformatf("check bits 0x%02h in beat %0d", bits, beat), '{beat},
-               '{{bits, 32'h0}}, weight(bits) % 2 == 0, 1'b1, bits, syndrome);
+      ecc_case($sformatf("check bits 0x%02h in beat %0d", bits, beat), '{beat}, '{{bits, 32'h0}},
+               weight(bits) % 2 == 0, 1'b1, bits, syndrome);
     endtask
 
     // Scrub detections of two lines ahead of the walker: a CE with its
     // write-back, and a UE line whose lowest faulty beat is correctable
     task scrub_cases();
-      epm_dline_t        ce_line;
-      epm_dline_t        ue_line;
-      epm_burst_t        clean;
-      epm_burst_t        planted;
-      logic       [ 7:0] syndrome;
-      int                ce;
-      int                ue;
-      int                waited;
+      epm_dline_t       ce_line;
+      epm_dline_t       ue_line;
+      epm_burst_t       clean;
+      epm_burst_t       planted;
+      logic       [7:0] syndrome;
+      int               ce;
+      int               ue;
+      int               waited;
       ce_line = own_dline(host, own_line(0, SCRUB_CE_LINE));
       ue_line = own_dline(host, own_line(0, SCRUB_UE_LINE));
       clean   = stored(ce_line);
@@ -203,7 +219,7 @@ package epm_tests_maint_pkg;
       plant(ue_line, 3, 40'h04_0000_0000);
       plant(ue_line, 6, 40'hC0_0000_0000);
       planted = stored(ue_line);
-      env.sb.poisoned[ue_line]  = 1'b1;
+      env.sb.poisoned[ue_line] = 1'b1;
       env.sb.corrupted[ce_line] = 1'b1;
 
       env.apb.write(REG_ERR_CLEAR, 32'(1) << CLEAR_REARM | 32'(1) << 5);
@@ -218,11 +234,13 @@ package epm_tests_maint_pkg;
         scrub_counts(ce, ue);
       end while (ce == 0 && ue == 0 && waited < DETECT_LIMIT);
       if (ce != 1 || ue != 0) begin
-        epm_log::error($sformatf("scrub CE %0d UE %0d after %0d cycles, expected the CE alone", ce,
-                                 ue, waited));
+        epm_log::error($sformatf(
+                       "scrub CE %0d UE %0d after %0d cycles, expected the CE alone", ce, ue, waited
+                       ));
       end
       check_ecc_capture(KIND_CE, 1'b1, ce_line, "scrub CE", syndrome);
-      if (syndrome != 8'h20) epm_log::error($sformatf("scrub CE: syndrome 0x%02h, expected 0x20", syndrome));
+      if (syndrome != 8'h20)
+        epm_log::error($sformatf("scrub CE: syndrome 0x%02h, expected 0x20", syndrome));
       env.apb.write(REG_ERR_CLEAR, 32'(1) << CLEAR_REARM);
 
       waited = 0;
@@ -233,34 +251,40 @@ package epm_tests_maint_pkg;
       end while (ue == 0 && waited < DETECT_LIMIT);
       env.apb.write(REG_SCRUB_CTRL, 32'h0);
       if (ce != 1 || ue != 1) begin
-        epm_log::error($sformatf("scrub CE %0d UE %0d after %0d more cycles, expected 1 each", ce, ue,
-                                 waited));
+        epm_log::error($sformatf(
+                       "scrub CE %0d UE %0d after %0d more cycles, expected 1 each", ce, ue, waited
+                       ));
       end
       check_ecc_capture(KIND_UE, 1'b1, ue_line, "scrub UE", syndrome);
-      if (syndrome != 8'h04) epm_log::error($sformatf("scrub UE: syndrome 0x%02h, expected 0x04 of beat 3", syndrome));
+      if (syndrome != 8'h04)
+        epm_log::error($sformatf("scrub UE: syndrome 0x%02h, expected 0x04 of beat 3", syndrome));
 
       // Written back corrected, and the uncorrectable line left alone
       waited = 0;
-      while (stored(ce_line) != clean && waited < 2000) begin
+      while (stored(
+          ce_line
+      ) != clean && waited < 2000) begin
         env.wait_cycles(16);
         waited += 16;
       end
-      if (stored(ce_line) != clean) epm_log::error({"scrub CE line not written back: ", dline_text(ce_line)});
+      if (stored(ce_line) != clean)
+        epm_log::error({"scrub CE line not written back: ", dline_text(ce_line)});
       else env.sb.corrupted.delete(ce_line);
       env.wait_cycles(2 * INTERVAL);
-      if (stored(ue_line) != planted) epm_log::error({"scrub UE line written: ", dline_text(ue_line)});
+      if (stored(ue_line) != planted)
+        epm_log::error({"scrub UE line written: ", dline_text(ue_line)});
       plant(ue_line, 3, 40'h04_0000_0000);
       plant(ue_line, 6, 40'hC0_0000_0000);
       env.sb.poisoned.delete(ue_line);
     endtask
 
     virtual task run();
-      epm_host_req scrub_writes[2];
-      int          regions     [LINES];
-      int          offsets     [LINES];
-      logic [ 7:0] syndrome;
-      logic [ 7:0] pair;
-      bit          distinct;
+      epm_host_req       scrub_writes[    2];
+      int                regions     [LINES];
+      int                offsets     [LINES];
+      logic        [7:0] syndrome;
+      logic        [7:0] pair;
+      bit                distinct;
       use_queues();
       host = mem(0);
       env.bring_up();
@@ -296,8 +320,11 @@ package epm_tests_maint_pkg;
                  '{bit_index % BURST_BEATS}, '{40'(1) << bit_index}, 1'b0, 1'b0, 8'h0,
                  data_column[bit_index]);
         if (weight(data_column[bit_index]) % 2 == 0 || weight(data_column[bit_index]) < 3) begin
-          epm_log::error($sformatf("data bit %0d: syndrome 0x%02h is not an odd column of weight 3 or more",
-                                   bit_index, data_column[bit_index]));
+          epm_log::error($sformatf(
+                         "data bit %0d: syndrome 0x%02h is not an odd column of weight 3 or more",
+                         bit_index,
+                         data_column[bit_index]
+                         ));
         end
       end
       distinct = 1'b1;
@@ -327,10 +354,24 @@ package epm_tests_maint_pkg;
       ecc_case("data bit 31 in beat 0 and a check bit in beat 15", '{0, 15},
                '{40'h00_8000_0000, 40'h02_0000_0000}, 1'b0, 1'b1, data_column[31], syndrome);
       ecc_case("CE in every beat", '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15},
-               '{40'h01_0000_0000, 40'h02_0000_0000, 40'h04_0000_0000, 40'h08_0000_0000,
-                 40'h10_0000_0000, 40'h20_0000_0000, 40'h40_0000_0000, 40'h80_0000_0000,
-                 40'h00_0000_0001, 40'h00_0000_0002, 40'h00_0000_0004, 40'h00_0000_0008,
-                 40'h00_0000_0010, 40'h00_0000_0020, 40'h00_0000_0040, 40'h00_0000_0080},
+               '{
+                   40'h01_0000_0000,
+                   40'h02_0000_0000,
+                   40'h04_0000_0000,
+                   40'h08_0000_0000,
+                   40'h10_0000_0000,
+                   40'h20_0000_0000,
+                   40'h40_0000_0000,
+                   40'h80_0000_0000,
+                   40'h00_0000_0001,
+                   40'h00_0000_0002,
+                   40'h00_0000_0004,
+                   40'h00_0000_0008,
+                   40'h00_0000_0010,
+                   40'h00_0000_0020,
+                   40'h00_0000_0040,
+                   40'h00_0000_0080
+               },
                1'b0, 1'b1, 8'h01, syndrome);
 
       scrub_cases();
@@ -350,8 +391,8 @@ package epm_tests_maint_pkg;
 
     epm_random  random;
     int         host;
-    epm_haddr_t ce_lines[$];
-    epm_haddr_t ue_lines[$];
+    epm_haddr_t ce_lines[    $];
+    epm_haddr_t ue_lines[    $];
     int         left    [KINDS];
     int         turn;
 
@@ -388,17 +429,17 @@ package epm_tests_maint_pkg;
           end
           1: begin
             req.opcode = random.chance(50) ? OPC_READ : OPC_WRITE;
-            req.addr   = haddr_make(UNIT_NONE + random.range(0, 255), random.range(0, 4095),
-                                    random.range(0, 1023));
+            req.addr = haddr_make(UNIT_NONE + random.range(0, 255), random.range(0, 4095),
+                                  random.range(0, 1023));
             if (req.opcode == OPC_WRITE) req.data = random.line();
           end
           2: begin
             req.opcode = OPC_READ;
-            req.addr   = ce_lines[random.range(0, ce_lines.size() - 1)];
+            req.addr   = ce_lines[random.range(0, ce_lines.size()-1)];
           end
           default: begin
             req.opcode = OPC_READ;
-            req.addr   = ue_lines[random.range(0, ue_lines.size() - 1)];
+            req.addr   = ue_lines[random.range(0, ue_lines.size()-1)];
           end
         endcase
         return req;
@@ -412,10 +453,10 @@ package epm_tests_maint_pkg;
     // Reports of each kind from every host before the counters are read
     localparam int FIRST_ROUND = (COUNT_MAX - 3) / DIRECT_PORTS;
 
-    epm_error_source sources[DIRECT_PORTS];
-    epm_apb_addr_t   counters[4];
-    int              causes  [4];
-    string           names   [4];
+    epm_error_source sources [DIRECT_PORTS];
+    epm_apb_addr_t   counters[           4];
+    int              causes  [           4];
+    string           names   [           4];
 
     function new(input epm_env env);
       super.new(env);
@@ -430,7 +471,8 @@ package epm_tests_maint_pkg;
         counter(counters[index], count);
         epm_log::info($sformatf("%s %s: %0d", names[index], when, count));
         if (count != expected) begin
-          epm_log::error($sformatf("%s %s: %0d, expected %0d", names[index], when, count, expected));
+          epm_log::error($sformatf("%s %s: %0d, expected %0d", names[index], when, count, expected
+                         ));
         end
       end
     endtask
@@ -440,8 +482,14 @@ package epm_tests_maint_pkg;
       env.apb.read(REG_INT_STATUS, status);
       foreach (causes[index]) begin
         if (status[causes[index]] != expected) begin
-          epm_log::error($sformatf("INT_STATUS bit %0d (%s) is %0d %s, expected %0d", causes[index],
-                                   names[index], status[causes[index]], when, expected));
+          epm_log::error($sformatf(
+                         "INT_STATUS bit %0d (%s) is %0d %s, expected %0d",
+                         causes[index],
+                         names[index],
+                         status[causes[index]],
+                         when,
+                         expected
+                         ));
         end
       end
     endtask
@@ -453,7 +501,7 @@ package epm_tests_maint_pkg;
     endtask
 
     virtual task run();
-      epm_host_req writes[$];
+      epm_host_req writes [$];
       epm_dline_t  line;
       int          host;
       int          bank;
@@ -465,13 +513,13 @@ package epm_tests_maint_pkg;
       // subchannel and bank, written first so that the clear is behind them
       env.bring_up();
       for (int index = 0; index < DIRECT_PORTS; index++) begin
-        host         = mem(index);
+        host          = mem(index);
         sources[host] = new(host);
         for (int number = 0; number < 2 * FAULTY_PER_HOST; number++) begin
           bank   = (number / SUBCHANNELS) % BANKS_PER_BG;
           column = 9 + 4 * index;
-          writes.push_back(send(host, OPC_WRITE, CLASS_BW,
-                                bank_line(0, number % SUBCHANNELS, bank, column)));
+          writes.push_back(
+              send(host, OPC_WRITE, CLASS_BW, bank_line(0, number % SUBCHANNELS, bank, column)));
         end
       end
       foreach (writes[index]) wait_answer(writes[index], 80000);
@@ -569,8 +617,16 @@ package epm_tests_maint_pkg;
       bit seen_overflow;
       fwq_status(seen_count, seen_idle, seen_overflow);
       if (seen_count != count || seen_idle != idle || seen_overflow != overflow) begin
-        epm_log::error($sformatf("FWQ_STATUS %s: COUNT %0d IDLE %0d OVERFLOW %0d, expected %0d %0d %0d",
-                                 when, seen_count, seen_idle, seen_overflow, count, idle, overflow));
+        epm_log::error($sformatf(
+                       "FWQ_STATUS %s: COUNT %0d IDLE %0d OVERFLOW %0d, expected %0d %0d %0d",
+                       when,
+                       seen_count,
+                       seen_idle,
+                       seen_overflow,
+                       count,
+                       idle,
+                       overflow
+                       ));
       end
     endtask
 
@@ -585,7 +641,8 @@ package epm_tests_maint_pkg;
         waited += 8;
         fwq_status(count, idle, overflow);
       end while (!idle && waited < limit);
-      if (!idle) epm_log::error($sformatf("firmware queue %0d not idle after %0d cycles", SC, waited));
+      if (!idle)
+        epm_log::error($sformatf("firmware queue %0d not idle after %0d cycles", SC, waited));
     endtask
 
     // Index of the first command of a kind and rank on the subchannel at or
@@ -604,7 +661,8 @@ package epm_tests_maint_pkg;
       int count;
       count = 0;
       foreach (events[index]) begin
-        if (events[index].sc != sc || events[index].clock < first || events[index].clock > last) continue;
+        if (events[index].sc != sc || events[index].clock < first || events[index].clock > last)
+          continue;
         if (events[index].cmd.cmd inside {CMD_ACT, CMD_RD, CMD_WR}) count++;
       end
       return count;
@@ -622,9 +680,14 @@ package epm_tests_maint_pkg;
           for (int group = 0; group < BANK_GROUPS; group++) begin
             for (int bank = 0; bank < BANKS_PER_BG; bank++) begin
               if (open_bank[cmd.rank][group][bank]) begin
-                epm_log::error($sformatf("%s to rank %0d at DRAM clock %0d with bg%0d b%0d open",
-                                         cmd.cmd.name(), cmd.rank, events[index].clock, group,
-                                         bank));
+                epm_log::error($sformatf(
+                               "%s to rank %0d at DRAM clock %0d with bg%0d b%0d open",
+                               cmd.cmd.name(),
+                               cmd.rank,
+                               events[index].clock,
+                               group,
+                               bank
+                               ));
               end
             end
           end
@@ -635,11 +698,13 @@ package epm_tests_maint_pkg;
           CMD_RD, CMD_WR: if (cmd.ap) open_bank[cmd.rank][cmd.bg][cmd.bank] = 1'b0;
           CMD_PREAB: begin
             for (int group = 0; group < BANK_GROUPS; group++) begin
-              for (int bank = 0; bank < BANKS_PER_BG; bank++) open_bank[cmd.rank][group][bank] = 1'b0;
+              for (int bank = 0; bank < BANKS_PER_BG; bank++)
+              open_bank[cmd.rank][group][bank] = 1'b0;
             end
           end
           CMD_PRESB: begin
-            for (int group = 0; group < BANK_GROUPS; group++) open_bank[cmd.rank][group][cmd.bank] = 1'b0;
+            for (int group = 0; group < BANK_GROUPS; group++)
+            open_bank[cmd.rank][group][cmd.bank] = 1'b0;
           end
           default: ;
         endcase
@@ -657,11 +722,11 @@ package epm_tests_maint_pkg;
       int             command_at;
       int             waited;
       epm_cmd_e       kind;
-      kind  = op == FW_MRW ? CMD_MRW : CMD_REFAB;
+      kind = op == FW_MRW ? CMD_MRW : CMD_REFAB;
       env.apb.write(fwq_addr(SC, FWQ_DATA_OFS), {16'h0, 8'h5C, 8'd12});
-      start = events.size();
-      read  = send(mem(0), OPC_READ, CLASS_LAT, bank_line(region, SC, 2, 9));
-      dram  = own_dram(mem(0), read.addr);
+      start  = events.size();
+      read   = send(mem(0), OPC_READ, CLASS_LAT, bank_line(region, SC, 2, 9));
+      dram   = own_dram(mem(0), read.addr);
 
       // The push follows the RD at once, so that nothing else of the
       // subchannel can close the row first
@@ -671,8 +736,9 @@ package epm_tests_maint_pkg;
         env.wait_cycles(1);
         waited++;
         for (int index = start; index < events.size(); index++) begin
-          if (events[index].sc == SC && events[index].cmd.cmd == CMD_RD &&
-              at_bank(events[index].cmd, dram)) begin
+          if (events[index].sc == SC && events[index].cmd.cmd == CMD_RD && at_bank(
+                  events[index].cmd, dram
+              )) begin
             rd_at = index;
             break;
           end
@@ -686,35 +752,53 @@ package epm_tests_maint_pkg;
         epm_log::error($sformatf("%s case: no RD of the read at the PHY", op.name()));
         return;
       end
-      if (events[rd_at].cmd.ap) epm_log::error($sformatf("%s case: the lone RD carried auto-precharge with PAGE_MAX %0d",
-                                                         op.name(), PAGE_MAX));
+      if (events[rd_at].cmd.ap)
+        epm_log::error(
+            $sformatf(
+            "%s case: the lone RD carried auto-precharge with PAGE_MAX %0d", op.name(), PAGE_MAX));
       preab_at   = find_cmd(rd_at, CMD_PREAB, int'(dram.rank));
       command_at = find_cmd(rd_at, kind, int'(dram.rank));
       if (command_at < 0) begin
         epm_log::error($sformatf("%s case: the firmware command never issued", op.name()));
       end else if (preab_at < 0 || preab_at > command_at) begin
-        epm_log::error($sformatf("%s case: no PREab of rank %0d between the RD and the command",
-                                 op.name(), dram.rank));
+        epm_log::error(
+            $sformatf(
+            "%s case: no PREab of rank %0d between the RD and the command", op.name(), dram.rank));
       end else begin
         for (int index = rd_at + 1; index < preab_at; index++) begin
           if (events[index].sc == SC && events[index].cmd.cmd inside {CMD_PRE, CMD_PRESB} &&
-              at_bank(events[index].cmd, dram)) begin
-            epm_log::error($sformatf("%s case: the row was closed by %s before the PREab", op.name(),
-                                     events[index].cmd.cmd.name()));
+              at_bank(
+                  events[index].cmd, dram
+              )) begin
+            epm_log::error($sformatf(
+                           "%s case: the row was closed by %s before the PREab",
+                           op.name(),
+                           events[index].cmd.cmd.name()
+                           ));
           end
         end
         if (events[command_at].clock - events[rd_at].clock >= longint'(PAGE_MAX * SLOTS)) begin
-          epm_log::error($sformatf("%s case: the command came %0d DRAM clocks after the RD, past the page timer",
-                                   op.name(), events[command_at].clock - events[rd_at].clock));
+          epm_log::error($sformatf(
+                         "%s case: the command came %0d DRAM clocks after the RD, past the page timer",
+                         op.name(),
+                         events[command_at].clock - events[rd_at].clock
+                         ));
         end
         if (kind == CMD_MRW && (events[command_at].cmd.mr_addr != 8'd12 ||
                                 events[command_at].cmd.mr_data != 8'h5C)) begin
-          epm_log::error($sformatf("MRW carries mr 0x%02h data 0x%02h, expected 0x0c and 0x5c",
-                                   events[command_at].cmd.mr_addr, events[command_at].cmd.mr_data));
+          epm_log::error($sformatf(
+                         "MRW carries mr 0x%02h data 0x%02h, expected 0x0c and 0x5c",
+                         events[command_at].cmd.mr_addr,
+                         events[command_at].cmd.mr_data
+                         ));
         end
-        epm_log::info($sformatf("%s case: RD, PREab and command at DRAM clocks %0d, %0d and %0d",
-                                op.name(), events[rd_at].clock, events[preab_at].clock,
-                                events[command_at].clock));
+        epm_log::info($sformatf(
+                      "%s case: RD, PREab and command at DRAM clocks %0d, %0d and %0d",
+                      op.name(),
+                      events[rd_at].clock,
+                      events[preab_at].clock,
+                      events[command_at].clock
+                      ));
       end
       check_closed(start, events.size() - 1);
     endtask
@@ -754,22 +838,33 @@ package epm_tests_maint_pkg;
                 (found == 2 && (cmd.rank != 1'b0 || cmd.mr_data != 8'h22)) ||
                 (found == 3 && cmd.rank != 1'b1) ||
                 (found == 4 && (cmd.rank != 1'b0 || cmd.mr_addr != 8'd31 || cmd.mr_data != 8'hC2))) begin
-              epm_log::error($sformatf("firmware command %0d: %s rank %0d mr 0x%02h data 0x%02h",
-                                       found, cmd.cmd.name(), cmd.rank, cmd.mr_addr, cmd.mr_data));
+              epm_log::error($sformatf(
+                             "firmware command %0d: %s rank %0d mr 0x%02h data 0x%02h",
+                             found,
+                             cmd.cmd.name(),
+                             cmd.rank,
+                             cmd.mr_addr,
+                             cmd.mr_data
+                             ));
             end
             found++;
           end else begin
-            epm_log::error($sformatf("firmware command %s rank %0d out of order at position %0d",
-                                     cmd.cmd.name(), cmd.rank, found));
+            epm_log::error($sformatf(
+                           "firmware command %s rank %0d out of order at position %0d",
+                           cmd.cmd.name(),
+                           cmd.rank,
+                           found
+                           ));
           end
         end else if (found > 0 && !(cmd.cmd inside {CMD_PRE, CMD_PREAB})) begin
-          epm_log::error($sformatf("%s on subchannel %0d between firmware commands",
-                                   cmd.cmd.name(), SC));
+          epm_log::error($sformatf(
+                         "%s on subchannel %0d between firmware commands", cmd.cmd.name(), SC));
         end
       end
       if (found != expected.size()) begin
-        epm_log::error($sformatf("%0d of %0d defined firmware commands issued in order", found,
-                                 expected.size()));
+        epm_log::error(
+            $sformatf("%0d of %0d defined firmware commands issued in order", found, expected.size()
+            ));
       end
       check_closed(start, events.size() - 1);
     endtask
@@ -777,21 +872,32 @@ package epm_tests_maint_pkg;
     // A wait, then one push more than the depth, one push to the full queue
     // after OVERFLOW was cleared, all under traffic
     task full_queue();
-      longint       wait_pushed;
-      longint       first_mrw;
-      longint       last_mrw;
-      int           mrws[$];
-      int           start;
-      int           other;
-      int           count;
-      logic  [31:0] status;
-      epm_phy_cmd_t cmd;
+      longint              wait_pushed;
+      longint              first_mrw;
+      longint              last_mrw;
+      int                  mrws        [$];
+      int                  start;
+      int                  other;
+      int                  count;
+      logic         [31:0] status;
+      epm_phy_cmd_t        cmd;
       foreach (env.mem_hosts[index]) begin
         for (int number = 0; number < 400; number++) begin
-          void'(send(mem(index), random.chance(40) ? OPC_WRITE : OPC_READ,
-                     random.chance(20) ? CLASS_LAT : CLASS_BW, index == 0 ?
-                     bank_line(0, random.range(0, 3), random.range(0, 3), random.range(0, 63)) :
-                     own_line(0, random.range(0, 1023))));
+          void'(send(
+              mem(
+                  index
+              ),
+              random.chance(
+                  40
+              ) ? OPC_WRITE : OPC_READ,
+              random.chance(
+                  20
+              ) ? CLASS_LAT : CLASS_BW,
+              index == 0 ? bank_line(
+                  0, random.range(0, 3), random.range(0, 3), random.range(0, 63)
+              ) : own_line(
+                  0, random.range(0, 1023))
+          ));
         end
       end
       env.wait_cycles(300);
@@ -833,33 +939,45 @@ package epm_tests_maint_pkg;
           epm_log::error($sformatf("MRW data 0x%02h carries mr 0x%02h", cmd.mr_data, cmd.mr_addr));
         end
       end
-      epm_log::info($sformatf("%0d of %0d MRWs pushed behind the wait issued", mrws.size(),
-                              BATCH + 1));
+      epm_log::info($sformatf(
+                    "%0d of %0d MRWs pushed behind the wait issued", mrws.size(), BATCH + 1));
       if (mrws.size() != FWQ_DEPTH && mrws.size() != FWQ_DEPTH - 1) begin
-        epm_log::error($sformatf("%0d MRWs issued from a batch of %0d behind a wait, expected 15 or 16",
-                                 mrws.size(), BATCH));
+        epm_log::error($sformatf(
+                       "%0d MRWs issued from a batch of %0d behind a wait, expected 15 or 16",
+                       mrws.size(),
+                       BATCH
+                       ));
       end
       foreach (mrws[index]) begin
         if (mrws[index] != 'hA0 + index) begin
-          epm_log::error($sformatf("MRW %0d carries 0x%02h, expected 0x%02h", index, mrws[index],
-                                   'hA0 + index));
+          epm_log::error($sformatf(
+                         "MRW %0d carries 0x%02h, expected 0x%02h", index, mrws[index], 'hA0 + index
+                         ));
         end
       end
       if (first_mrw >= 0) begin
         if (first_mrw - wait_pushed < longint'(LONG_WAIT * SLOTS)) begin
-          epm_log::error($sformatf("first MRW %0d DRAM clocks after the wait was pushed, wait %0d cycles",
-                                   first_mrw - wait_pushed, LONG_WAIT));
+          epm_log::error($sformatf(
+                         "first MRW %0d DRAM clocks after the wait was pushed, wait %0d cycles",
+                         first_mrw - wait_pushed,
+                         LONG_WAIT
+                         ));
         end
         count = host_cmds(SC, wait_pushed + longint'(STOP_CYCLES * SLOTS), last_mrw);
         other = 0;
         for (int sc = 0; sc < SUBCHANNELS; sc++) begin
           if (sc != SC) other += host_cmds(sc, wait_pushed, last_mrw);
         end
-        epm_log::info($sformatf("queue ran for %0d DRAM clocks, %0d host commands on it and %0d on the other subchannels",
-                                last_mrw - wait_pushed, count, other));
+        epm_log::info($sformatf(
+                      "queue ran for %0d DRAM clocks, %0d host commands on it and %0d on the other subchannels",
+                      last_mrw - wait_pushed,
+                      count,
+                      other
+                      ));
         if (count != 0) begin
-          epm_log::error($sformatf("%0d host commands on subchannel %0d while its queue was not empty",
-                                   count, SC));
+          epm_log::error(
+              $sformatf(
+              "%0d host commands on subchannel %0d while its queue was not empty", count, SC));
         end
         if (other == 0) epm_log::error("traffic on the other subchannels stopped");
       end
@@ -940,8 +1058,9 @@ package epm_tests_maint_pkg;
         scrub_reads(from, lines, clocks);
       end while (lines.size() < count && waited < limit);
       if (lines.size() < count) begin
-        epm_log::error($sformatf("%0d scrub reads within %0d cycles, expected %0d", lines.size(),
-                                 limit, count));
+        epm_log::error($sformatf(
+                       "%0d scrub reads within %0d cycles, expected %0d", lines.size(), limit, count
+                       ));
       end
     endtask
 
@@ -951,27 +1070,36 @@ package epm_tests_maint_pkg;
       gap = (second - first) / SLOTS;
       epm_log::info($sformatf("%s: %0d cycles between scrub RDs, expected %0d", what, gap, cycles));
       if (gap < longint'(cycles - JITTER) || gap > longint'(cycles + JITTER)) begin
-        epm_log::error($sformatf("%s: %0d cycles between scrub RDs, expected %0d +- %0d", what, gap,
-                                 cycles, JITTER));
+        epm_log::error(
+            $sformatf(
+            "%s: %0d cycles between scrub RDs, expected %0d +- %0d", what, gap, cycles, JITTER));
       end
     endfunction
 
     function void expect_next(input epm_dline_t previous, input epm_dline_t line,
                               input string what);
       if (line != previous + 1) begin
-        epm_log::error($sformatf("%s: scrub read %s after %s, expected the next line", what,
-                                 dline_text(line), dline_text(previous)));
+        epm_log::error($sformatf(
+                       "%s: scrub read %s after %s, expected the next line",
+                       what,
+                       dline_text(
+                           line
+                       ),
+                       dline_text(
+                           previous
+                       )
+                       ));
       end
     endfunction
 
     virtual task run();
-      epm_dline_t lines  [$];
-      longint     clocks [$];
+      epm_dline_t lines      [$];
+      longint     clocks     [$];
       epm_dline_t last;
       longint     last_clock;
       longint     enabled;
       int         start;
-      int         counts [2];
+      int         counts     [2];
       use_queues();
       env.setup.host[mem(0)].set_range(0, UNIT_OWN, 1, 0);
       env.setup.host[mem(0)].set_range(4, UNIT_OWN, 1, 0);
@@ -988,14 +1116,19 @@ package epm_tests_maint_pkg;
       set_scrub(1'b1, INTERVAL);
       wait_reads(start, COUNTED + 1, (COUNTED + 2) * INTERVAL, lines, clocks);
       if (lines.size() > COUNTED) begin
-        if (lines[0] != '0) epm_log::error({"first scrub read at ", dline_text(lines[0]),
-                                            ", expected device line 0"});
+        if (lines[0] != '0)
+          epm_log::error({"first scrub read at ", dline_text(lines[0]), ", expected device line 0"
+                         });
         for (int index = 1; index <= COUNTED; index++) begin
           expect_next(lines[index-1], lines[index], $sformatf("read %0d", index));
           expect_gap(clocks[index-1], clocks[index], INTERVAL, $sformatf("read %0d", index));
         end
-        epm_log::info($sformatf("%0d scrub reads in %0d cycles at INTERVAL %0d", COUNTED,
-                                (clocks[COUNTED] - clocks[0]) / SLOTS, INTERVAL));
+        epm_log::info($sformatf(
+                      "%0d scrub reads in %0d cycles at INTERVAL %0d",
+                      COUNTED,
+                      (clocks[COUNTED] - clocks[0]) / SLOTS,
+                      INTERVAL
+                      ));
       end
 
       // ---- Pause longer than the interval: the walker keeps its place and
@@ -1003,7 +1136,7 @@ package epm_tests_maint_pkg;
       set_scrub(1'b0, INTERVAL);
       env.wait_cycles(3 * INTERVAL);
       scrub_reads(start, lines, clocks);
-      last  = lines[$];
+      last = lines[$];
       start = events.size();
       enabled = dram_now;
       set_scrub(1'b1, INTERVAL);
@@ -1011,10 +1144,13 @@ package epm_tests_maint_pkg;
       if (lines.size() >= 2) begin
         expect_next(last, lines[0], "after a long pause");
         expect_next(lines[0], lines[1], "after a long pause");
-        epm_log::info($sformatf("first scrub RD %0d cycles after the enable", (clocks[0] - enabled) / SLOTS));
+        epm_log::info($sformatf(
+                      "first scrub RD %0d cycles after the enable", (clocks[0] - enabled) / SLOTS));
         if (clocks[0] - enabled > longint'(PROMPT * SLOTS)) begin
-          epm_log::error($sformatf("first scrub RD %0d cycles after an enable that followed a long pause",
-                                   (clocks[0] - enabled) / SLOTS));
+          epm_log::error($sformatf(
+                         "first scrub RD %0d cycles after an enable that followed a long pause",
+                         (clocks[0] - enabled) / SLOTS
+                         ));
         end
         expect_gap(clocks[0], clocks[1], INTERVAL, "after a long pause");
       end
@@ -1060,12 +1196,19 @@ package epm_tests_maint_pkg;
           expect_next(lines[index-1], lines[index], $sformatf("INTERVAL %0d", round));
         end
       end
-      epm_log::info($sformatf("%0d scrub reads at INTERVAL 0 and %0d at INTERVAL 1 in %0d cycles",
-                              counts[0], counts[1], 2 * LONG_INTERVAL));
+      epm_log::info($sformatf(
+                    "%0d scrub reads at INTERVAL 0 and %0d at INTERVAL 1 in %0d cycles",
+                    counts[0],
+                    counts[1],
+                    2 * LONG_INTERVAL
+                    ));
       if (counts[1] < 2 * LONG_INTERVAL / INTERVAL || counts[0] < counts[1] - 1 ||
           counts[0] > counts[1] + 1) begin
-        epm_log::error($sformatf("%0d scrub reads at INTERVAL 0 and %0d at INTERVAL 1, expected the same rate",
-                                 counts[0], counts[1]));
+        epm_log::error($sformatf(
+                       "%0d scrub reads at INTERVAL 0 and %0d at INTERVAL 1, expected the same rate",
+                       counts[0],
+                       counts[1]
+                       ));
       end
       stop_watch();
       env.finish();
