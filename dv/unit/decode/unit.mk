@@ -28,3 +28,13 @@ decode_clear_full_TOP  := tb_epm_extent_mgr
 decode_clear_full_SRCS := $(DECODE_EXTENT_SRCS) dv/cover/epm_cover_extent.sv \
                           dv/cover/epm_cover_extent_bind.sv
 decode_clear_full_ARGS := +measure
+
+# Demands and parks timed against region completions, the group walk's
+# hand-off of a region and every position of a pass
+UNIT_TESTS += decode_clear_race
+decode_clear_race_TOP   := tb_epm_clear_race
+decode_clear_race_SRCS  := rtl/pkg/epm_pkg.sv rtl/common/epm_fifo.sv rtl/common/epm_pick_first.sv \
+                           rtl/common/epm_rr_arb.sv rtl/decode/epm_decode_pkg.sv \
+                           rtl/decode/epm_dram_map.sv rtl/decode/epm_clear_engine.sv \
+                           rtl/qos/epm_qos_hold.sv $(TB_UTIL) dv/unit/decode/tb_epm_clear_race.sv
+decode_clear_race_FLAGS := -GCLEAR_REGIONS=16
