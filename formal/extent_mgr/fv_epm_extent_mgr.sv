@@ -30,6 +30,7 @@ module fv_epm_extent_mgr
   logic                                 clr_valid;
   epm_dec_req_t                         clr_req;
   logic                                 clr_demand;
+  logic                                 clr_demand_busy;
 
   epm_extent_mgr #(
       .CLEAR_REGIONS(CLEAR_REGIONS)
@@ -52,6 +53,7 @@ module fv_epm_extent_mgr
       .o_clr_valid      (clr_valid),
       .o_clr_req        (clr_req),
       .o_clr_demand     (clr_demand),
+      .o_clr_demand_busy(clr_demand_busy),
       .i_clr_ready      (clr_ready),
       .i_clr_admitted   (clr_admitted),
       .i_demand         (demand)

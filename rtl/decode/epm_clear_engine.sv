@@ -32,6 +32,7 @@ module epm_clear_engine
     output logic         o_clr_valid,
     output epm_dec_req_t o_clr_req,
     output logic         o_clr_demand,
+    output logic         o_clr_demand_busy,
     input  logic         i_clr_ready,
     input  logic         i_clr_admitted,
 
@@ -446,6 +447,22 @@ module epm_clear_engine
   assign o_clr_valid  = out_valid_r;
   assign o_clr_req    = out_req_r;
   assign o_clr_demand = out_demand_r;
+
+  // Zero writes are admitted in order, so a demand walk's writes queue behind
+  // background writes already sent, which may wait for idle capacity without
+  // end. The QoS unit lifts the whole clear queue while a demand walk holds a
+  // region, until that region's last write has been admitted.
+  logic demand_busy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      demand_busy_r <= 1'b0;
+    end else begin
+      demand_busy_r <= |demand_held;
+    end
+  end
+
+  assign o_clr_demand_busy = demand_busy_r;
 
   // ---- Group position ----
   // A member leaves the mask after its write of the last pass, or when a

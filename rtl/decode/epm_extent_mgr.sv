@@ -35,6 +35,7 @@ module epm_extent_mgr
     output logic                o_clr_valid,
     output epm_dec_req_t        o_clr_req,
     output logic                o_clr_demand,
+    output logic                o_clr_demand_busy,
     input  logic                i_clr_ready,
     input  logic                i_clr_admitted,
 
@@ -69,27 +70,28 @@ module epm_extent_mgr
   epm_clear_engine #(
       .CLEAR_REGIONS(CLEAR_REGIONS)
   ) u_clear (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_start        (slot_start),
-      .i_reserve_valid(reserve_valid),
-      .i_reserve_slot (reserve_slot),
-      .i_stop_valid   (stop_valid),
-      .i_stop_slot    (stop_slot),
-      .o_slot_free    (slot_free),
-      .o_slot_quiet   (slot_quiet),
-      .o_finish_valid (finish_valid),
-      .o_finish_extent(finish_extent),
-      .o_clear_active (o_clear_active),
-      .o_clear_extent (o_clear_extent),
-      .o_clear_map    (o_clear_map),
-      .o_clear_done   (o_clear_done),
-      .o_clr_valid    (o_clr_valid),
-      .o_clr_req      (o_clr_req),
-      .o_clr_demand   (o_clr_demand),
-      .i_clr_ready    (i_clr_ready),
-      .i_clr_admitted (i_clr_admitted),
-      .i_demand       (i_demand)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_start          (slot_start),
+      .i_reserve_valid  (reserve_valid),
+      .i_reserve_slot   (reserve_slot),
+      .i_stop_valid     (stop_valid),
+      .i_stop_slot      (stop_slot),
+      .o_slot_free      (slot_free),
+      .o_slot_quiet     (slot_quiet),
+      .o_finish_valid   (finish_valid),
+      .o_finish_extent  (finish_extent),
+      .o_clear_active   (o_clear_active),
+      .o_clear_extent   (o_clear_extent),
+      .o_clear_map      (o_clear_map),
+      .o_clear_done     (o_clear_done),
+      .o_clr_valid      (o_clr_valid),
+      .o_clr_req        (o_clr_req),
+      .o_clr_demand     (o_clr_demand),
+      .o_clr_demand_busy(o_clr_demand_busy),
+      .i_clr_ready      (i_clr_ready),
+      .i_clr_admitted   (i_clr_admitted),
+      .i_demand         (i_demand)
   );
 
   // The QoS unit enforces the minimum clear rate

@@ -27,6 +27,7 @@ module epm_qos
     input  logic         i_clr_valid,
     input  epm_dec_req_t i_clr_req,
     input  logic         i_clr_demand,
+    input  logic         i_clr_demand_busy,
     output logic         o_clr_ready,
     input  logic         i_scrub_valid,
     input  epm_dec_req_t i_scrub_req,
@@ -612,7 +613,7 @@ module epm_qos
     req_sc[CLEAR_REQ]         = clear_req.sc;
     req_pool_write[CLEAR_REQ] = 1'b0;
     req_lane[CLEAR_REQ]       = '0;
-    if (clear_demands_r != '0) begin
+    if ((clear_demands_r != '0) || i_clr_demand_busy) begin
       req_valid[CLEAR_REQ] = !clear_empty && write_ok_bw[clear_req.sc];
       req_level[CLEAR_REQ] = LEVEL_W'(LEVEL_DEMAND);
     end else if (behind[0]) begin

@@ -82,6 +82,7 @@ module epm_core
   logic                                                   clr_valid;
   epm_dec_req_t                                           clr_req;
   logic                                                   clr_demand;
+  logic                                                   clr_demand_busy;
   logic                                                   clr_ready;
   logic                                                   clr_admitted;
   epm_region_evt_t                                        demand;
@@ -212,6 +213,7 @@ module epm_core
       .o_clr_valid      (clr_valid),
       .o_clr_req        (clr_req),
       .o_clr_demand     (clr_demand),
+      .o_clr_demand_busy(clr_demand_busy),
       .i_clr_ready      (clr_ready),
       .i_clr_admitted   (clr_admitted),
       .i_demand         (demand),
@@ -263,6 +265,7 @@ module epm_core
       .i_clr_valid      (clr_valid),
       .i_clr_req        (clr_req),
       .i_clr_demand     (clr_demand),
+      .i_clr_demand_busy(clr_demand_busy),
       .o_clr_ready      (clr_ready),
       .i_scrub_valid    (scrub_valid),
       .i_scrub_req      (scrub_req),

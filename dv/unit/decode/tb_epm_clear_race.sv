@@ -34,66 +34,68 @@ module tb_epm_clear_race
   always #5 clk = !clk;
 
   // ---- Engine ----
-  epm_slot_cmd_t                                    start;
-  logic            [CLEAR_SLOTS-1:0]                slot_free;
-  logic            [CLEAR_SLOTS-1:0]                slot_quiet;
-  logic                                             finish_valid;
-  epm_extent_id_t                                   finish_extent;
-  logic            [CLEAR_SLOTS-1:0]                clear_active;
-  epm_extent_id_t  [CLEAR_SLOTS-1:0]                clear_extent;
-  epm_clear_map_t  [CLEAR_SLOTS-1:0]                clear_map;
-  epm_region_evt_t                                  clear_done;
-  logic                                             clr_valid;
-  epm_dec_req_t                                     clr_req;
-  logic                                             clr_demand;
-  logic                                             clr_ready;
-  logic                                             clr_admitted;
-  epm_region_evt_t                                  engine_demand;
-  epm_region_evt_t                                  tb_demand;
-  bit                                               use_hold;
+  epm_slot_cmd_t                                                    start;
+  logic            [CLEAR_SLOTS-1:0]                                slot_free;
+  logic            [CLEAR_SLOTS-1:0]                                slot_quiet;
+  logic                                                             finish_valid;
+  epm_extent_id_t                                                   finish_extent;
+  logic            [CLEAR_SLOTS-1:0]                                clear_active;
+  epm_extent_id_t  [CLEAR_SLOTS-1:0]                                clear_extent;
+  epm_clear_map_t  [CLEAR_SLOTS-1:0]                                clear_map;
+  epm_region_evt_t                                                  clear_done;
+  logic                                                             clr_valid;
+  epm_dec_req_t                                                     clr_req;
+  logic                                                             clr_demand;
+  logic                                                             clr_demand_busy;
+  logic                                                             clr_ready;
+  logic                                                             clr_admitted;
+  epm_region_evt_t                                                  engine_demand;
+  epm_region_evt_t                                                  tb_demand;
+  bit                                                               use_hold;
 
   // ---- Parks ----
-  logic            [     QUEUES-1:0]                head_valid;
-  logic            [     QUEUES-1:0]                head_hold;
-  logic            [     QUEUES-1:0][POOL_SLOT_W-1:0] head_slot;
-  logic            [     QUEUES-1:0][       SC_W-1:0] head_sc;
-  logic            [     QUEUES-1:0][            0:0] queue_pool;
-  epm_extent_id_t  [            0:0][ POOL_SLOTS-1:0] slot_extent;
+  logic            [     QUEUES-1:0]                                head_valid;
+  logic            [     QUEUES-1:0]                                head_hold;
+  logic            [     QUEUES-1:0][POOL_SLOT_W-1:0]               head_slot;
+  logic            [     QUEUES-1:0][       SC_W-1:0]               head_sc;
+  logic            [     QUEUES-1:0][            0:0]               queue_pool;
+  epm_extent_id_t  [            0:0][ POOL_SLOTS-1:0]               slot_extent;
   logic            [            0:0][ POOL_SLOTS-1:0][REGION_W-1:0] slot_region;
-  epm_region_evt_t                                  hold_demand;
-  logic            [     QUEUES-1:0]                park_take;
-  logic            [     QUEUES-1:0]                park_valid;
-  logic            [     QUEUES-1:0]                park_ready;
-  logic            [     QUEUES-1:0][POOL_SLOT_W-1:0] unused_park_slot;
-  logic            [     QUEUES-1:0][       SC_W-1:0] unused_park_sc;
-  logic            [     QUEUES-1:0]                park_grant;
+  epm_region_evt_t                                                  hold_demand;
+  logic            [     QUEUES-1:0]                                park_take;
+  logic            [     QUEUES-1:0]                                park_valid;
+  logic            [     QUEUES-1:0]                                park_ready;
+  logic            [     QUEUES-1:0][POOL_SLOT_W-1:0]               unused_park_slot;
+  logic            [     QUEUES-1:0][       SC_W-1:0]               unused_park_sc;
+  logic            [     QUEUES-1:0]                                park_grant;
 
   assign engine_demand = use_hold ? hold_demand : tb_demand;
 
   epm_clear_engine #(
       .CLEAR_REGIONS(CLEAR_REGIONS)
   ) u_engine (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_start        (start),
-      .i_reserve_valid(1'b0),
-      .i_reserve_slot ('0),
-      .i_stop_valid   (1'b0),
-      .i_stop_slot    ('0),
-      .o_slot_free    (slot_free),
-      .o_slot_quiet   (slot_quiet),
-      .o_finish_valid (finish_valid),
-      .o_finish_extent(finish_extent),
-      .o_clear_active (clear_active),
-      .o_clear_extent (clear_extent),
-      .o_clear_map    (clear_map),
-      .o_clear_done   (clear_done),
-      .o_clr_valid    (clr_valid),
-      .o_clr_req      (clr_req),
-      .o_clr_demand   (clr_demand),
-      .i_clr_ready    (clr_ready),
-      .i_clr_admitted (clr_admitted),
-      .i_demand       (engine_demand)
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_start          (start),
+      .i_reserve_valid  (1'b0),
+      .i_reserve_slot   ('0),
+      .i_stop_valid     (1'b0),
+      .i_stop_slot      ('0),
+      .o_slot_free      (slot_free),
+      .o_slot_quiet     (slot_quiet),
+      .o_finish_valid   (finish_valid),
+      .o_finish_extent  (finish_extent),
+      .o_clear_active   (clear_active),
+      .o_clear_extent   (clear_extent),
+      .o_clear_map      (clear_map),
+      .o_clear_done     (clear_done),
+      .o_clr_valid      (clr_valid),
+      .o_clr_req        (clr_req),
+      .o_clr_demand     (clr_demand),
+      .o_clr_demand_busy(clr_demand_busy),
+      .i_clr_ready      (clr_ready),
+      .i_clr_admitted   (clr_admitted),
+      .i_demand         (engine_demand)
   );
 
   epm_qos_hold #(
@@ -130,16 +132,17 @@ module tb_epm_clear_race
 
   // One clear at a time. Write k of every region must follow write k - 1,
   // whichever walk sends it, and never follow the region's done event.
-  int          cycle = 0;
-  bit          clearing = 1'b0;
-  int          clear_slot;
-  int          clear_extent_id;
-  int          next_k        [CLEAR_REGIONS];
-  int          admitted      [CLEAR_REGIONS];
-  int          completed_at  [CLEAR_REGIONS];
-  bit          done_seen     [CLEAR_REGIONS];
-  bit          demand_walked [CLEAR_REGIONS];
-  int          last_bg_region;
+  int cycle = 0;
+  bit clearing = 1'b0;
+  int clear_slot;
+  int clear_extent_id;
+  int next_k              [CLEAR_REGIONS];
+  int admitted            [CLEAR_REGIONS];
+  int completed_at        [CLEAR_REGIONS];
+  bit done_seen           [CLEAR_REGIONS];
+  bit demand_walked       [CLEAR_REGIONS];
+  int last_bg_region;
+  int last_open_at = -100;
 
   typedef struct {
     int region;
@@ -148,7 +151,7 @@ module tb_epm_clear_race
     int ready_at;
   } zero_write_t;
 
-  zero_write_t handed[$];
+  zero_write_t handed           [$];
 
   // Held last write of one region
   int          hold_region = -1;
@@ -172,10 +175,10 @@ module tb_epm_clear_race
     int region;
   } park_plan_t;
 
-  park_plan_t park_plan[$];
-  int         park_taken_at    [QUEUES];
-  int         park_region      [QUEUES];
-  bit         park_watch       [QUEUES];
+  park_plan_t park_plan    [     $];
+  int         park_taken_at[QUEUES];
+  int         park_region  [QUEUES];
+  bit         park_watch   [QUEUES];
 
   // ---- Trial state ----
   typedef enum {
@@ -195,20 +198,21 @@ module tb_epm_clear_race
   bit     trial_fired;
   int     trial_raised_at;
   int     trial_order;
-  int     trial_orders[3];
+  int     trial_orders            [3];
 
   // ---- Stimulus reached ----
   int     seen_busy_four = 0;
-  int     seen_race_offset[int];
+  int     seen_race_offset        [int];
   int     seen_window_inside = 0;
   int     seen_window_before = 0;
   int     seen_window_after = 0;
   int     seen_park_late = 0;
+  int     park_late_max = 0;
   int     seen_park_early = 0;
   int     seen_park_pair = 0;
   int     seen_resume_before = 0;
   int     seen_resume_after = 0;
-  int     seen_resume_step[int];
+  int     seen_resume_step        [int];
   int     seen_duplicate = 0;
 
   // ---- Device address from the DRAM fields, by the address map ----
@@ -239,11 +243,11 @@ module tb_epm_clear_race
   // ==========================================================================
 
   task automatic take_zero_write();
-    logic [36:0] d;
-    int          extent;
-    int          region;
-    int          k;
-    zero_write_t w;
+    logic        [36:0] d;
+    int                 extent;
+    int                 region;
+    int                 k;
+    zero_write_t        w;
 
     d      = device_address(clr_req);
     extent = int'(d[36:28]);
@@ -255,21 +259,35 @@ module tb_epm_clear_race
       return;
     end
     if (int'(clr_req.extent) != extent || int'(clr_req.region) != region)
-      fail($sformatf("cycle %0d: zero write names extent %0d region %0d, address has %0d %0d",
-                     cycle, clr_req.extent, clr_req.region, extent, region));
+      fail($sformatf(
+           "cycle %0d: zero write names extent %0d region %0d, address has %0d %0d",
+           cycle,
+           clr_req.extent,
+           clr_req.region,
+           extent,
+           region
+           ));
     if (region >= CLEAR_REGIONS) begin
       fail($sformatf("cycle %0d: zero write to region %0d beyond the clear", cycle, region));
       return;
     end
     if (done_seen[region] || clear_map[clear_slot][region])
-      fail($sformatf("cycle %0d: zero write %0d of region %0d after its done event", cycle, k,
-                     region));
+      fail($sformatf(
+           "cycle %0d: zero write %0d of region %0d after its done event", cycle, k, region));
     if (k != next_k[region])
-      fail($sformatf("cycle %0d: region %0d zero write %0d (%s walk), expected write %0d", cycle,
-                     region, k, clr_demand ? "demand" : "group", next_k[region]));
+      fail($sformatf(
+           "cycle %0d: region %0d zero write %0d (%s walk), expected write %0d",
+           cycle,
+           region,
+           k,
+           clr_demand ? "demand" : "group",
+           next_k[region]
+           ));
     next_k[region] = k + 1;
 
     // First write of a demand walk, against the group walk's last write
+    if (clr_demand && !clr_demand_busy)
+      fail($sformatf("cycle %0d: demand zero write without the demand busy flag", cycle));
     if (clr_demand && !demand_walked[region]) begin
       demand_walked[region] = 1'b1;
       if (trial_kind == TRIAL_RESUME && (region >> GROUP_W) == trial_group && last_bg_region >= 0) begin
@@ -341,8 +359,8 @@ module tb_epm_clear_race
     // Admission in order, one report a cycle
     if (handed.size() != 0) begin
       if (handed[0].region == hold_region && handed[0].k == LINES - 1 && !hold_armed) begin
-        hold_armed        = 1'b1;
-        hold_admit_at     = cycle + hold_cycles;
+        hold_armed         = 1'b1;
+        hold_admit_at      = cycle + hold_cycles;
         handed[0].ready_at = hold_admit_at;
         held_write_armed();
       end
@@ -412,19 +430,40 @@ module tb_epm_clear_race
       int region;
       region = int'(clear_done.region);
       if (admitted[region] != LINES)
-        fail($sformatf("cycle %0d: done event of region %0d after %0d of %0d zero writes", cycle,
-                       region, admitted[region], LINES));
+        fail($sformatf(
+             "cycle %0d: done event of region %0d after %0d of %0d zero writes",
+             cycle,
+             region,
+             admitted[region],
+             LINES
+             ));
       done_seen[region] = 1'b1;
+    end
+
+    // Demand busy flag: raised while a demand walk holds a region, and
+    // lowered within two cycles of the last one's final admission
+    if (demand_walks_open() != 0) begin
+      last_open_at = cycle;
+      if (!clr_demand_busy)
+        fail($sformatf("cycle %0d: demand walk open without the demand busy flag", cycle));
+    end else if (clr_demand_busy && cycle > last_open_at + 2) begin
+      fail($sformatf(
+           "cycle %0d: demand busy flag with no demand walk since cycle %0d", cycle, last_open_at));
     end
 
     if (clearing) begin
       for (int r = 0; r < CLEAR_REGIONS; r++) begin
         if (clear_map[clear_slot][r] && admitted[r] != LINES)
-          fail($sformatf("cycle %0d: map bit of region %0d set after %0d zero writes", cycle, r,
-                         admitted[r]));
+          fail($sformatf(
+               "cycle %0d: map bit of region %0d set after %0d zero writes", cycle, r, admitted[r]
+               ));
         if (admitted[r] == LINES && !done_seen[r] && cycle > completed_at[r] + 1)
-          fail($sformatf("cycle %0d: region %0d completed in cycle %0d without a done event",
-                         cycle, r, completed_at[r]));
+          fail($sformatf(
+               "cycle %0d: region %0d completed in cycle %0d without a done event",
+               cycle,
+               r,
+               completed_at[r]
+               ));
       end
     end
 
@@ -442,21 +481,31 @@ module tb_epm_clear_race
         region = park_region[q];
         park_watch[q] = 1'b0;
         if (admitted[region] != LINES)
-          fail($sformatf("cycle %0d: park %0d released before region %0d was cleared", cycle, q,
-                         region));
+          fail($sformatf(
+               "cycle %0d: park %0d released before region %0d was cleared", cycle, q, region));
         from = (park_taken_at[q] > completed_at[region]) ? park_taken_at[q] : completed_at[region];
         if (cycle - from > PARK_BOUND)
-          fail($sformatf("cycle %0d: park %0d taken in cycle %0d released %0d cycles after region %0d was cleared in cycle %0d, limit %0d",
-                         cycle, q, park_taken_at[q], cycle - from, region, completed_at[region],
-                         PARK_BOUND));
-        if (park_taken_at[q] > completed_at[region] + 1) seen_park_late++;
-        else seen_park_early++;
+          fail($sformatf(
+               "cycle %0d: park %0d taken in cycle %0d released %0d cycles after region %0d was cleared in cycle %0d, limit %0d",
+               cycle,
+               q,
+               park_taken_at[q],
+               cycle - from,
+               region,
+               completed_at[region],
+               PARK_BOUND
+               ));
+        if (park_taken_at[q] > completed_at[region] + 1) begin
+          seen_park_late++;
+          if (cycle - park_taken_at[q] > park_late_max) park_late_max = cycle - park_taken_at[q];
+        end else seen_park_early++;
       end
       if (park_watch[q] && admitted[park_region[q]] == LINES &&
           cycle > completed_at[park_region[q]] + PARK_BOUND &&
           cycle > park_taken_at[q] + PARK_BOUND) begin
-        fail($sformatf("cycle %0d: park %0d for cleared region %0d never released", cycle, q,
-                       park_region[q]));
+        fail($sformatf(
+             "cycle %0d: park %0d for cleared region %0d never released", cycle, q, park_region[q]
+             ));
         park_watch[q] = 1'b0;
       end
     end
@@ -464,12 +513,13 @@ module tb_epm_clear_race
     // End of the clear
     if (finish_valid) begin
       if (!clearing || int'(finish_extent) != clear_extent_id)
-        fail($sformatf("cycle %0d: finish of extent %0d, which is not clearing", cycle,
-                       finish_extent));
+        fail($sformatf(
+             "cycle %0d: finish of extent %0d, which is not clearing", cycle, finish_extent));
       for (int r = 0; r < CLEAR_REGIONS; r++) begin
         if (next_k[r] != LINES || admitted[r] != LINES)
-          fail($sformatf("cycle %0d: clear finished with region %0d at %0d zero writes", cycle, r,
-                         next_k[r]));
+          fail($sformatf(
+               "cycle %0d: clear finished with region %0d at %0d zero writes", cycle, r, next_k[r]
+               ));
       end
     end
   endtask
@@ -531,8 +581,13 @@ module tb_epm_clear_race
     step();
     for (int r = 0; r < CLEAR_REGIONS; r++) begin
       if (admitted[r] != LINES || !done_seen[r])
-        fail($sformatf("extent %0d region %0d: %0d zero writes admitted, done event %0b",
-                       clear_extent_id, r, admitted[r], done_seen[r]));
+        fail($sformatf(
+             "extent %0d region %0d: %0d zero writes admitted, done event %0b",
+             clear_extent_id,
+             r,
+             admitted[r],
+             done_seen[r]
+             ));
     end
     clearing   = 1'b0;
     trial_kind = TRIAL_NONE;
@@ -637,8 +692,8 @@ module tb_epm_clear_race
     trial_group  = trial % 2;
     trial_pass   = (5 + 17 * trial) % 127;
     trial_member = offset / 8;
-    current           = (trial_group << GROUP_W) + trial_member;
-    earlier       = (trial_member > 0) ? current - 1 : -1;
+    current      = (trial_group << GROUP_W) + trial_member;
+    earlier      = (trial_member > 0) ? current - 1 : -1;
     later        = (trial_member < 7) ? current + 1 : -1;
     case (trial % 3)
       0: trial_orders = '{current, earlier, later};
@@ -648,8 +703,8 @@ module tb_epm_clear_race
     begin_clear(trial, TRIAL_RESUME);
     end_clear();
     if (!trial_fired)
-      fail($sformatf("resume trial %0d: pass %0d offset %0d never reached", trial, trial_pass,
-                     offset));
+      fail($sformatf(
+           "resume trial %0d: pass %0d offset %0d never reached", trial, trial_pass, offset));
   endtask
 
   // ==========================================================================
@@ -663,19 +718,19 @@ module tb_epm_clear_race
     int    trial;
     string only;
     if (!$value$plusargs("only=%s", only)) only = "";
-    start       = '0;
-    clr_ready   = 1'b0;
+    start        = '0;
+    clr_ready    = 1'b0;
     clr_admitted = 1'b0;
-    tb_demand   = '0;
-    use_hold    = 1'b0;
-    head_valid  = '0;
-    head_hold   = '0;
-    head_slot   = '0;
-    head_sc     = '0;
-    queue_pool  = '0;
-    slot_extent = '0;
-    slot_region = '0;
-    park_grant  = '0;
+    tb_demand    = '0;
+    use_hold     = 1'b0;
+    head_valid   = '0;
+    head_hold    = '0;
+    head_slot    = '0;
+    head_sc      = '0;
+    queue_pool   = '0;
+    slot_extent  = '0;
+    slot_region  = '0;
+    park_grant   = '0;
     foreach (park_watch[q]) park_watch[q] = 1'b0;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
@@ -692,15 +747,17 @@ module tb_epm_clear_race
       if (only == "" || only == "window") window_trial(trial, offset);
       trial++;
     end
-    $display("demands around a handed last write: %0d before, %0d between hand-off and admission, %0d after",
-             seen_window_before, seen_window_inside, seen_window_after);
+    $display(
+        "demands around a handed last write: %0d before, %0d between hand-off and admission, %0d after",
+        seen_window_before, seen_window_inside, seen_window_after);
 
     for (int offset = -4; offset <= 3; offset++) begin
       if (only == "" || only == "park") park_trial(trial, offset);
       trial++;
     end
-    $display("parks around a done event: %0d before it, %0d after it, %0d trials with two parks",
-             seen_park_early, seen_park_late, seen_park_pair);
+    $display(
+        "parks around a done event: %0d before it, %0d after it (released within %0d cycles, limit %0d), %0d trials with two parks",
+        seen_park_early, seen_park_late, park_late_max, PARK_BOUND, seen_park_pair);
 
     for (int offset = 0; offset < 64; offset++) begin
       if (only == "" || only == "resume") resume_trial(trial, offset);

@@ -48,6 +48,7 @@ module tb_epm_extent_mgr
   logic                                 clr_valid;
   epm_dec_req_t                         clr_req;
   logic                                 clr_demand;
+  logic                                 clr_demand_busy;
   logic                                 clr_ready;
   logic                                 clr_admitted;
   epm_region_evt_t                      demand;
@@ -77,6 +78,7 @@ module tb_epm_extent_mgr
       .o_clr_valid      (clr_valid),
       .o_clr_req        (clr_req),
       .o_clr_demand     (clr_demand),
+      .o_clr_demand_busy(clr_demand_busy),
       .i_clr_ready      (clr_ready),
       .i_clr_admitted   (clr_admitted),
       .i_demand         (demand),

@@ -73,6 +73,7 @@ module tb_epm_qos #(
       .i_clr_valid   (clr_valid),
       .i_clr_req     (clr_req),
       .i_clr_demand  (clr_demand),
+      .i_clr_demand_busy(1'b0),
       .o_clr_ready   (clr_ready),
       .i_scrub_valid (scrub_valid),
       .i_scrub_req   (scrub_req),
