@@ -850,6 +850,172 @@ package epm_tests_perf_pkg;
   endclass
 
   // ==========================================================================
+  // Demand clear behind background zero writes that cannot be admitted
+  // ==========================================================================
+
+  // Three hosts saturate subchannel 0 with reads at MIN_RATE 0, so the
+  // background zero writes queued for admission stop at the first one to
+  // subchannel 0. The owner of the walked extent then writes a line of the
+  // region the group walk is in. Its write must complete while the reads go
+  // on, and the lines of the pass the walk had reached must read zero, then
+  // keep host data written after the clear. Option: +starved_limit=N cycles.
+  class epm_test_clear_demand_starved extends epm_perf_test;
+    localparam int STALL_CYCLES = 3000;
+    localparam int STILL_CYCLES = 1000;
+    localparam int CHECK_LINES  = 16;
+
+    int      last_extent;
+    int      last_region;
+    int      last_k;
+    realtime last_at;
+
+    function new(input epm_env env);
+      super.new(env);
+      last_extent = -1;
+    endfunction
+
+    // Write number within its region, from the address map and the zero
+    // write order of the specification
+    static function int clear_k(input epm_phy_cmd_t cmd, input int sc);
+      logic [15:6] line;
+      line[15:14] = cmd.bank ^ cmd.row[1:0];
+      line[13:10] = cmd.col[5:2];
+      line[9:8]   = 2'(sc);
+      line[7:6]   = cmd.col[1:0];
+      return int'({line[15:10], line[7], line[9:8], line[6]});
+    endfunction
+
+    static function int clear_line(input int k);
+      logic [9:0] kk;
+      kk = 10'(k);
+      return int'({kk[9:4], kk[2:1], kk[3], kk[0]});
+    endfunction
+
+    // Last zero write at the PHY interface
+    task watch_clear();
+      epm_phy_cmd_t cmd;
+      int           key;
+      forever begin
+        @(env.phy_vif.cb);
+        for (int sc = 0; sc < SUBCHANNELS; sc++) begin
+          for (int slot = 0; slot < SLOTS; slot++) begin
+            cmd = env.phy_vif.cb.cmd[sc][slot];
+            if (cmd.cmd != CMD_WR) continue;
+            key = epm_phy_tally::key_of(cmd);
+            if (tally.host_region.exists(key)) continue;
+            last_extent = key / REGIONS;
+            last_region = key % REGIONS;
+            last_k      = clear_k(cmd, sc);
+            last_at     = $realtime;
+          end
+        end
+      end
+    endtask
+
+    virtual task run();
+      int          limit;
+      int          host;
+      int          region;
+      int          pass;
+      int          waited;
+      real         held;
+      epm_host_req write;
+      epm_host_req check[$];
+      limit = plusarg_int("starved_limit", 40000);
+      use_queues();
+      saturating_setup(-1);
+      env.bring_up();
+      fork
+        watch_clear();
+      join_none
+
+      // Regions for the reads, cleared first
+      for (int index = 1; index < env.mem_hosts.size(); index++) begin
+        clear_regions(mem(index), first_region(index, 4), 4);
+      end
+      env.wait_quiet(400000);
+      program_clear_rate(0);
+
+      // Three hosts read subchannel 0 back to back
+      for (int index = 1; index < env.mem_hosts.size(); index++) begin
+        int port;
+        port = env.agent_of(mem(index)).port;
+        sources[port] = new(port, env.direct);
+        env.agents[port].source = sources[port];
+        sources[port].add_noise(mem(index), env.lane_of(mem(index)));
+        sources[port].set_regions(mem(index), first_region(index, 4), 4);
+        sources[port].set_subchannel(mem(index), 0);
+        sources[port].read_percent = 100;
+        sources[port].noise_on = 1'b1;
+      end
+      env.wait_cycles(STALL_CYCLES);
+      if (last_extent < 0 || $realtime - last_at < STILL_CYCLES * CORE_PERIOD_PS) begin
+        epm_log::error($sformatf("the background clear did not stop under the reads (last zero write %.0f cycles ago)",
+                                 ($realtime - last_at) / CORE_PERIOD_PS));
+      end
+
+      // The walk's region: after the last write of a pass on subchannel 3 the
+      // next member's writes are the ones waiting
+      host = -1;
+      foreach (env.mem_hosts[index]) if (own_extent(mem(index)) == last_extent) host = mem(index);
+      if (host != mem(0)) begin
+        epm_log::error($sformatf("the group walk is in extent %0d, not in the extent of host %0d",
+                                 last_extent, mem(0)));
+        env.finish();
+        return;
+      end
+      region = last_region;
+      pass   = last_k / 8;
+      if (last_k % 8 == 7) begin
+        if (region % 8 != 7) region++;
+        else begin
+          region -= 7;
+          pass++;
+        end
+      end
+      epm_log::info($sformatf("last zero write: extent %0d region %0d write %0d; demanding region %0d from pass %0d",
+                              last_extent, last_region, last_k, region, pass));
+
+      write = send(host, OPC_WRITE, CLASS_BW, own_line(region, clear_line(8 * pass + 20)));
+      waited = 0;
+      while ((write.port < 0 || req_item(write) != null) && waited < limit) begin
+        env.wait_cycles(1);
+        waited++;
+      end
+      if (waited >= limit) begin
+        epm_log::error($sformatf("write to region %0d not answered within %0d cycles while the reads go on",
+                                 region, limit));
+        noise_on(1'b0);
+        wait_answer(write, 400000);
+      end else begin
+        held = (answer_time(write) - write.sent) / CORE_PERIOD_PS;
+        epm_log::info($sformatf("write to region %0d completed after %.1f cycles with subchannel 0 saturated (limit %0d)",
+                                region, held, limit));
+      end
+
+      // Lines of the pass the walk had reached and the next one
+      for (int k = 8 * pass; k < 8 * pass + CHECK_LINES; k++) begin
+        check.push_back(send(host, OPC_READ, CLASS_BW, own_line(region, clear_line(k))));
+      end
+      foreach (check[i]) wait_answer(check[i], 100000);
+      check.delete();
+      for (int k = 8 * pass; k < 8 * pass + CHECK_LINES; k++) begin
+        check.push_back(send(host, OPC_WRITE, CLASS_BW, own_line(region, clear_line(k))));
+      end
+      foreach (check[i]) wait_answer(check[i], 100000);
+      check.delete();
+      noise_on(1'b0);
+      env.wait_quiet(400000);
+      env.wait_cycles(2000);
+      for (int k = 8 * pass; k < 8 * pass + CHECK_LINES; k++) begin
+        check.push_back(send(host, OPC_READ, CLASS_BW, own_line(region, clear_line(k))));
+      end
+      foreach (check[i]) wait_answer(check[i]);
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
   // Selection
   // ==========================================================================
 
@@ -860,6 +1026,7 @@ package epm_tests_perf_pkg;
     epm_test_lat_load        lat_load;
     epm_test_clear_rate      clear_rate;
     epm_test_held_write      held_write;
+    epm_test_clear_demand_starved clear_demand_starved;
     case (name)
       "latency": begin
         latency = new(env);
@@ -884,6 +1051,10 @@ package epm_tests_perf_pkg;
       "held_write": begin
         held_write = new(env);
         return held_write;
+      end
+      "clear_demand_starved": begin
+        clear_demand_starved = new(env);
+        return clear_demand_starved;
       end
       default: return null;
     endcase
