@@ -138,7 +138,8 @@ keeps the scheduler from closing the row by auto-precharge after every write.
 Demand walks go ahead of the group walk and take turns write by write, so up to
 four demanded regions are cleared at once. A demand for a region in the group
 mask takes the region out of the mask, and its demand walk goes on from the
-group's position. A demand walk keeps its region until the last write has been
+region's own position in the pass, as the interface specification gives in
+section 3.3. A demand walk keeps its region until the last write has been
 admitted, because only then is the map bit set. The QoS unit raises the demand
 of one parked write at a time and moves to the next waiting park after four
 cycles, and each park is released by the done event of its own region,
@@ -150,6 +151,32 @@ registered is answered by that completion's done event alone. A demand that
 finds every walk busy waits in the engine until a walk is free or the next
 demand arrives, and in the second case it comes back on the next turn of its
 park.
+
+A demand is checked against the walks and maps of the cycle in which it is
+resolved. It starts a walk only when its region is uncleared, held by no
+demand walk, and either in the group mask or in a group the group walk has not
+started. A demand for a cleared region, or for an extent with no clear slot, is
+answered with a done event. A demand for a region held by a demand walk, or
+passed by the group walk and no longer in its mask, is dropped, because the
+last write of the walk that holds it will send the region's done event. The
+second case covers a region whose last zero write the group walk has sent but
+whose admission has not yet been reported.
+
+Parks are released by done events, not by the map bit. A write decoded against
+the map of an earlier cycle can reach its queue head after the done event of
+its region and enter the park. Its demand then finds the region cleared and is
+answered by a new done event, so the park is released within 16 cycles of
+being written when no other park waits. The unit test ``decode_clear_race``
+measured 5 cycles.
+
+The clear queue of the QoS unit admits zero writes in the order the engine
+sends them, so a region's last zero write, which sets its map bit, is admitted
+after every other write of the region. A demand walk's writes can therefore
+wait behind background writes sent before the demand, which wait for idle
+capacity and may wait without end at ``MIN_RATE`` 0. The engine raises
+``o_clr_demand_busy``, registered, while any demand walk holds a region, and
+the QoS unit then admits the head of the clear queue at rank 2 whatever walk
+sent it.
 
 4 Tracker and Hazards
 =====================

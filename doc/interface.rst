@@ -239,6 +239,17 @@ given below. Two lines of one row go out together and the subchannel turns
 next, so consecutive pairs of writes reach the four subchannels in turn. No line
 of a region is written twice in one clear.
 
+A demanded region goes on from its own position in the group's pass. With the
+background clear in pass ``p`` of the group (writes ``8p`` to ``8p + 7`` of
+each region), the demand continues from write ``8(p + 1)`` for a region the
+pass has already written, from the next unsent write for the region the pass is
+writing, and from write ``8p`` for a region the pass has not reached. Zero
+writes are admitted in the order the clear sends them, whichever walk sent
+them, so a region counts as cleared only after every one of its 1,024 zero
+writes has been admitted. A demand for a region that is already cleared, being
+cleared on demand, or whose last zero write has been sent, starts no second
+clear of it.
+
 .. table:: Line of zero write k within its region
 
    ==============================  ====================
@@ -953,7 +964,9 @@ The clear therefore never holds more than 8 write entries of a subchannel on
 idle capacity, and with ``WR_HIGH`` above 8 it never starts a write drain by
 itself. On an idle block every cycle is idle capacity, so the clear runs at
 its full rate of one zero write per core cycle. Zero writes demanded by a held
-host write (rank 2) are not limited by these conditions.
+host write (rank 2) are not limited by these conditions. While a demanded
+region is being cleared, every zero write waiting for admission ranks at 2,
+because the demanded writes are admitted behind it.
 
 The minimum rate ``MIN_RATE`` of register ``CLEAR_RATE`` is given in zero writes
 per 1,024 core cycles. An accumulator, zero at reset, gains ``MIN_RATE`` in every
