@@ -855,8 +855,8 @@ package epm_tests_perf_pkg;
 
   // Three hosts saturate subchannel 0 with reads at MIN_RATE 0, so the
   // background zero writes queued for admission stop at the first one to
-  // subchannel 0. The owner of the walked extent then writes a line of the
-  // region the group walk is in. Its write must complete while the reads go
+  // subchannel 0. The fourth host, owner of the walked extent, then writes a
+  // line of the region the group walk is in. Its write must complete while the reads go
   // on, and the lines of the pass the walk had reached must read zero, then
   // keep host data written after the clear. Option: +starved_limit=N cycles.
   class epm_test_clear_demand_starved extends epm_perf_test;
@@ -912,6 +912,15 @@ package epm_tests_perf_pkg;
       end
     endtask
 
+    function void reads_on(input int owner, input bit on);
+      foreach (env.mem_hosts[index]) begin
+        int port;
+        if (mem(index) == owner) continue;
+        port = env.agent_of(mem(index)).port;
+        sources[port].noise_on = on;
+      end
+    endfunction
+
     virtual task run();
       int          limit;
       int          host;
@@ -929,16 +938,24 @@ package epm_tests_perf_pkg;
         watch_clear();
       join_none
 
-      // Regions for the reads, cleared first
-      for (int index = 1; index < env.mem_hosts.size(); index++) begin
-        clear_regions(mem(index), first_region(index, 4), 4);
-      end
+      // Regions for the reads, cleared first, while the group walk runs on
+      // idle capacity
+      foreach (env.mem_hosts[index]) clear_regions(mem(index), first_region(index, 4), 4);
       env.wait_quiet(400000);
       program_clear_rate(0);
+      host = -1;
+      foreach (env.mem_hosts[index]) if (own_extent(mem(index)) == last_extent) host = mem(index);
+      if (host < 0) begin
+        epm_log::error($sformatf("no zero write of a host's extent was seen (last extent %0d)",
+                                 last_extent));
+        env.finish();
+        return;
+      end
 
-      // Three hosts read subchannel 0 back to back
-      for (int index = 1; index < env.mem_hosts.size(); index++) begin
+      // The other three hosts read subchannel 0 back to back
+      foreach (env.mem_hosts[index]) begin
         int port;
+        if (mem(index) == host) continue;
         port = env.agent_of(mem(index)).port;
         sources[port] = new(port, env.direct);
         env.agents[port].source = sources[port];
@@ -946,24 +963,16 @@ package epm_tests_perf_pkg;
         sources[port].set_regions(mem(index), first_region(index, 4), 4);
         sources[port].set_subchannel(mem(index), 0);
         sources[port].read_percent = 100;
-        sources[port].noise_on = 1'b1;
       end
+      reads_on(host, 1'b1);
       env.wait_cycles(STALL_CYCLES);
-      if (last_extent < 0 || $realtime - last_at < STILL_CYCLES * CORE_PERIOD_PS) begin
+      if ($realtime - last_at < STILL_CYCLES * CORE_PERIOD_PS) begin
         epm_log::error($sformatf("the background clear did not stop under the reads (last zero write %.0f cycles ago)",
                                  ($realtime - last_at) / CORE_PERIOD_PS));
       end
 
       // The walk's region: after the last write of a pass on subchannel 3 the
       // next member's writes are the ones waiting
-      host = -1;
-      foreach (env.mem_hosts[index]) if (own_extent(mem(index)) == last_extent) host = mem(index);
-      if (host != mem(0)) begin
-        epm_log::error($sformatf("the group walk is in extent %0d, not in the extent of host %0d",
-                                 last_extent, mem(0)));
-        env.finish();
-        return;
-      end
       region = last_region;
       pass   = last_k / 8;
       if (last_k % 8 == 7) begin
@@ -973,8 +982,8 @@ package epm_tests_perf_pkg;
           pass++;
         end
       end
-      epm_log::info($sformatf("last zero write: extent %0d region %0d write %0d; demanding region %0d from pass %0d",
-                              last_extent, last_region, last_k, region, pass));
+      epm_log::info($sformatf("last zero write: extent %0d region %0d write %0d; host %0d demands region %0d from pass %0d",
+                              last_extent, last_region, last_k, host, region, pass));
 
       write = send(host, OPC_WRITE, CLASS_BW, own_line(region, clear_line(8 * pass + 20)));
       waited = 0;
@@ -985,7 +994,7 @@ package epm_tests_perf_pkg;
       if (waited >= limit) begin
         epm_log::error($sformatf("write to region %0d not answered within %0d cycles while the reads go on",
                                  region, limit));
-        noise_on(1'b0);
+        reads_on(host, 1'b0);
         wait_answer(write, 400000);
       end else begin
         held = (answer_time(write) - write.sent) / CORE_PERIOD_PS;
@@ -1004,7 +1013,7 @@ package epm_tests_perf_pkg;
       end
       foreach (check[i]) wait_answer(check[i], 100000);
       check.delete();
-      noise_on(1'b0);
+      reads_on(host, 1'b0);
       env.wait_quiet(400000);
       env.wait_cycles(2000);
       for (int k = 8 * pass; k < 8 * pass + CHECK_LINES; k++) begin
