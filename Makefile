@@ -183,14 +183,26 @@ coverage:
 # ---- Formal ----
 FORMAL_PROOFS := $(notdir $(patsubst %/,%,$(dir $(wildcard formal/*/*.sby))))
 
-# A proof with tasks runs each of them, and fails if any fails
+# A proof with tasks runs each of them, and fails if any fails. Every task
+# has a wall-clock limit in its .sby file, and a task that ends UNKNOWN,
+# TIMEOUT or ERROR fails like a disproved one. FORMAL_LIMIT only stops a run
+# of sby that hangs.
+FORMAL_LIMIT ?= 4000
+
 formal-%:
 	@mkdir -p $(BUILD)/formal
 	@mode="$$(awk '/^([a-z_]+: )?(mode|depth) / {printf "%s%s", sep, $$0; sep=", "}' formal/$*/$*.sby)"; \
-	if sby -f --prefix $(BUILD)/formal/$* formal/$*/$*.sby > $(BUILD)/formal/$*.log 2>&1; then \
-	  echo "PASS   formal $* ($$mode: $$(grep -o 'DONE.*' $(BUILD)/formal/$*.log | sort -u | paste -sd ' '))"; \
+	start=$$(date +%s); \
+	timeout -k 30 $(FORMAL_LIMIT) sby -f --prefix $(BUILD)/formal/$* formal/$*/$*.sby \
+	  > $(BUILD)/formal/$*.log 2>&1; rc=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	result="$$(grep -o 'DONE.*' $(BUILD)/formal/$*.log | sort -u | paste -sd ' ')"; \
+	other="$$(grep -o 'DONE ([A-Z]*' $(BUILD)/formal/$*.log | grep -v 'DONE (PASS')"; \
+	if [ $$rc -eq 0 ] && [ -n "$$result" ] && [ -z "$$other" ]; then \
+	  echo "PASS   formal $* ($$mode: $$result, $$seconds s)"; \
 	else \
-	  echo "FAIL   formal $* ($$mode: $$(grep -o 'DONE.*' $(BUILD)/formal/$*.log | sort -u | paste -sd ' '), see $(BUILD)/formal/$*.log)"; \
+	  [ $$rc -eq 124 ] && result="stopped after $(FORMAL_LIMIT) s"; \
+	  echo "FAIL   formal $* ($$mode: $${result:-no result}, $$seconds s, see $(BUILD)/formal/$*.log)"; \
 	  exit 1; \
 	fi
 

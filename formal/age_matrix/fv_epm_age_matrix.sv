@@ -42,7 +42,11 @@ module fv_epm_age_matrix #(
   );
 
   // ---- Reset in the first cycle ----
+  // The start flag has no reset of its own, because it is what tells the
+  // first cycle apart.
+  // verilator lint_off PROCASSINIT
   logic started_r = 1'b0;
+  // verilator lint_on PROCASSINIT
 
   always_ff @(posedge clk) started_r <= 1'b1;
 

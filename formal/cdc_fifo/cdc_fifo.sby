@@ -6,6 +6,7 @@ core_to_host
 mode bmc
 depth 80
 multiclock on
+timeout 1800
 
 [engines]
 abc bmc3

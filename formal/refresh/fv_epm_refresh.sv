@@ -21,11 +21,15 @@ module fv_epm_refresh
     input epm_lat_wait_t    lat_wait
 );
 
+  // The harness reads the valid, rank and urgent fields of the request
+  // only, and the firmware queue stays idle.
+  // verilator lint_off UNUSEDSIGNAL
   epm_ref_req_t        ref_req;
   logic          [4:0] fw_count;
   epm_fw_issue_t       fw_issue;
   logic                fw_pause;
   logic                fw_idle;
+  // verilator lint_on UNUSEDSIGNAL
 
   epm_refresh u_dut (
       .i_clk     (clk),
@@ -47,7 +51,11 @@ module fv_epm_refresh
   );
 
   // ---- Reset in the first cycle ----
+  // The start flag has no reset of its own, because it is what tells the
+  // first cycle apart.
+  // verilator lint_off PROCASSINIT
   logic started_r = 1'b0;
+  // verilator lint_on PROCASSINIT
 
   always_ff @(posedge clk) started_r <= 1'b1;
 

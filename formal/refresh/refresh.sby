@@ -6,6 +6,7 @@ same_bank
 all_bank: mode prove
 same_bank: mode bmc
 same_bank: depth 50
+timeout 1800
 
 [engines]
 all_bank: abc pdr

@@ -5,6 +5,7 @@ write
 [options]
 mode bmc
 depth 12
+timeout 1800
 
 [engines]
 abc bmc3

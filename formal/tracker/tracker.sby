@@ -1,6 +1,7 @@
 [options]
 mode bmc
 depth 13
+timeout 1800
 
 [engines]
 abc bmc3
