@@ -82,6 +82,7 @@ include $(wildcard dv/unit/*/unit.mk dv/ddr5/unit.mk syn/unit.mk)
 
 # Test-plan cover points and formal properties in both top-level builds
 DV_BIND := dv/cover/epm_cover_host.sv dv/cover/epm_cover_core.sv dv/cover/epm_cover_bind.sv \
+           dv/cover/epm_cover_ports.sv dv/cover/epm_cover_ports_bind.sv \
            dv/cover/epm_cover_extent.sv dv/cover/epm_cover_extent_bind.sv \
            formal/cdc_fifo/epm_cdc_fifo_props.sv formal/cdc_fifo/epm_cdc_fifo_bind.sv \
            formal/extent_mgr/epm_extent_mgr_props.sv formal/extent_mgr/epm_extent_mgr_bind.sv \

@@ -11,12 +11,15 @@ Estepona-PMC Test Plan
 
 Every cover point below is a ``cover property`` of the testbench. The host
 points sit in ``epm_cover_host``, one instance per host lane of each top. The
-extent state points sit in ``epm_cover_extent``, which is bound into
-``epm_extent_mgr`` in both tops and in the unit test ``decode_clear_full``,
-and the other core points in ``epm_cover_core``, which is bound into
-``epm_core``. A point counts as hit when any instance of it was hit in any
-test run, unit tests included. The coverage target (``make coverage``) fails
-while any point of this table is not hit.
+reset points of each port sit in ``epm_cover_ports``, which is bound into
+both testbench tops. The extent state points sit in ``epm_cover_extent``,
+which is bound into ``epm_extent_mgr`` in both tops and in the unit test
+``decode_clear_full``, and the other core points in ``epm_cover_core``, which
+is bound into ``epm_core``. A point counts as hit when any instance of it was
+hit in any test run, unit tests included. Verilator merges the counts of the
+instances of a generate loop, so a point that must be hit in every port is
+written out once per port under a name of its own. The coverage target
+(``make coverage``) fails while any point of these tables is not hit.
 
 The host lane points are listed in the following table.
 
@@ -32,7 +35,6 @@ c_sts_ok                  a response returns status OK
 c_sts_malformed           a response returns status MALFORMED
 c_sts_access              a response returns status ACCESS
 c_rsp_poison              a response carries poisoned data
-c_host_reset_inflight     a host reset is asserted with requests of the lane in flight
 c_host_first_access       a request is presented in the first cycle after a host reset in
                           which the port can accept it
 ========================  ================================================================
@@ -42,6 +44,30 @@ credit for the message's host and class, so ``c_host_first_access`` is hit by a
 request in the host cycle that follows the first credit of its host and class
 since the host reset. The direct build ignores the host field, so there the
 class alone selects the credit. ``direct_first_access`` hits it.
+
+The reset points of the ports are listed in the following table. A request
+counts as in flight from the cycle it is presented until its response, and a
+reset of either side of its port abandons it.
+
+==========================  ==============================================================
+Point                       Hit when
+==========================  ==============================================================
+c_port0_reset_inflight      the host reset of direct port 0 is asserted with requests of
+                            the port in flight
+c_port1_reset_inflight      the same for direct port 1
+c_port2_reset_inflight      the same for direct port 2
+c_port3_reset_inflight      the same for direct port 3
+c_upstream_reset_inflight   the host reset of the switched port is asserted with requests
+                            of either lane in flight
+c_core_first_access         a request is presented in the first cycle after a core reset in
+                            which its port can accept it
+c_apb_first_access          an APB transfer starts in the first core cycle after a core
+                            reset
+==========================  ==============================================================
+
+``c_core_first_access`` uses the rule of ``c_host_first_access``, with the
+credits counted from the rise of ``o_port_ready`` after a core reset. A host
+reset alone that follows clears the point's record of the core reset.
 
 The extent points are listed in the following table.
 
@@ -67,6 +93,18 @@ becomes Active only when its whole clear has finished. That takes about 7 ms at
 full rate and is run by no top-level test, so ``c_ext_active`` is hit by the unit
 test ``decode_clear_full``.
 
+The extent corner cases of the requirements are hit by core points, which
+are listed in the following table.
+
+==========================  ==============================================================
+Point                       Hit when
+==========================  ==============================================================
+c_release_reads_inflight    a release waits while host reads of the old epoch are in the
+                            tracker
+c_reset_traffic_extent      a core reset is asserted while an extent command runs and every
+                            tracker partition holds requests
+==========================  ==============================================================
+
 The refresh, data path and hazard points are listed in the following table.
 
 ========================  ================================================================
@@ -78,6 +116,8 @@ c_ref_urgent              a refresh request is urgent
 c_ref_owed_max            a rank owes the programmed maximum of postponed refreshes
 c_ref_hot                 a refresh issues while the temperature flag is set
 c_ref_lat_wait            a same-bank refresh is due while a latency-class read waits
+c_ref_due_on_wait         a rank owes a same-bank refresh and a latency-class read waits
+                          on the bank index that comes next in its round
 c_ecc_clean               a line leaves the data path with a zero syndrome
 c_ecc_corrected           a line leaves the data path corrected
 c_ecc_uncorrectable       a line leaves the data path poisoned
@@ -87,13 +127,17 @@ c_haz_raw_issued          a read follows a write to its line whose WR has issued
 c_haz_war                 a write arrives behind a pending read of its line
 c_haz_waw                 a write arrives behind a write to its line
 c_forward_at_drain        a read is served from a buffered write while writes drain
+c_forward_at_watermark    a read is served from a buffered write while the write queue of
+                          its subchannel holds at least the high watermark
 c_read_uncleared          a read of a line not yet cleared returns zeros
-c_core_reset_inflight     a core reset is asserted with traffic in the tracker
+c_core_reset_inflight     a core reset is asserted with requests in the tracker
 ========================  ================================================================
 
 Note that ``c_ref_lat_wait`` is hit by a same-bank refresh request while any
 latency-class read of the subchannel waits, which is wider than a wait on the
-refreshed bank alone.
+refreshed bank alone. ``c_ref_due_on_wait`` is the case of the requirements,
+in which the refresh engine must steer to another bank index or, when the
+rank is urgent, refresh the waited-on bank.
 
 2. Code coverage
 ================
@@ -131,8 +175,15 @@ Each property below is proved by SymbiYosys (``make formal``) on a harness
 under ``formal``, and the same property file is bound into the simulation
 builds named in the table, so that Verilator checks it as a concurrent
 assertion. The sizes come from module parameters where the unit has one. A
-cycle bound that rests on an assumption of its harness is checked in the
-harness only, and the table names no simulation build for it.
+cycle bound that rests on an assumption of its harness is not bound into the
+design. It runs in simulation on the harness itself, in a unit test that
+drives the harness at random within its assumptions, which Verilator checks
+as assertions, so a draw that breaks one fails the test.
+
+Every proof task has a wall-clock limit of 1,800 seconds in its ``.sby``
+file. The target fails when a task is disproved, ends undecided
+(``UNKNOWN``), reaches its limit (``TIMEOUT``) or ends in an error, and it
+prints each proof's mode, depth, result and wall-clock time.
 
 The properties are listed in the following table. The proof column gives
 the harness and whether the proof is unbounded or bounded at a stated depth.
@@ -182,7 +233,7 @@ p_no_younger                  nothing younger than an eligible entry is         
                               picked
 p_no_overtake                 an entry is not picked while an older one is      age_matrix, unbounded   tops
                               eligible
-p_issue_bound                 an entry issues within 7 cycles of its allocate   age_matrix, unbounded   none
+p_issue_bound                 an entry issues within 7 cycles of its allocate   age_matrix, unbounded   formal_age_matrix
 p_aged_on_time                a queued entry that has waited more than its age  sched_queue, 12 cycles  tops
                               cap is marked aged
 p_aged_not_early              a queued entry is not marked aged before it has   sched_queue, 12 cycles  tops
@@ -196,7 +247,7 @@ p_owed_limit                  owed refreshes never exceed ``POSTPONE_MAX``      
 p_urgent_turns                while a rank is urgent, the other rank finishes   refresh, all-bank       tops
                               at most 1 (all-bank) or 8 (same-bank)             unbounded, same-bank
                               refreshes ahead of it                             50 cycles
-p_urgent_bound                an urgent rank finishes a refresh within 10       refresh, all-bank       none
+p_urgent_bound                an urgent rank finishes a refresh within 10       refresh, all-bank       formal_refresh
                               cycles (all-bank) or 61 cycles (same-bank)        unbounded, same-bank
                                                                                 50 cycles
 ============================  ================================================  ======================  ======================
@@ -254,7 +305,8 @@ made once outside the target, reached each watched case (forward, read to
 DRAM, line freed, write behind a write and write behind a read) within 4
 cycles, so the bounded check is not vacuous. That cover run was made before
 allocation moved one cycle after stage B and was not repeated. The check takes
-about 2.5 to 3 CPU-minutes, most of it in the solver. Depth 13 reaches at most 12 entries of
+about 3.5 CPU-minutes (``make formal-tracker`` took 203 CPU-seconds and 430
+seconds of wall-clock time on a loaded machine), most of it in the solver. Depth 13 reaches at most 12 entries of
 either kind, so a full table and the order of the port generations and
 epochs are not covered, and the lane, host and tag lookup is checked only at
 the moment the line is freed. In simulation the properties watch the next
@@ -278,7 +330,9 @@ of 4 was proved. A proof at 8 entries did not finish within 10 minutes and
 is not part of the target. Entries of the latency class are picked ahead of
 aged entries by design, so this bound holds for an aged bandwidth-class
 entry only while no latency-class entry requests. The bound depends on the
-harness, so ``p_issue_bound`` is not run in simulation.
+harness, so ``p_issue_bound`` runs in simulation on the harness alone, in the
+unit test ``formal_age_matrix`` (200,000 cycles at 4 entries, with a reset
+about every 20,000 cycles). The longest wait it reached was 6 cycles.
 
 The age cap is checked on the queue itself (``sched_queue``), read and write,
 at the full 32 entries in a bounded check of 12 cycles (``abc bmc3``) that
@@ -302,7 +356,10 @@ while it is requested, and an urgent request finishes within 4 cycles, which
 stands for the bank timing. The properties that need no service time
 (``p_urgent_presented``, ``p_owed_limit`` and ``p_urgent_turns``) also run
 in simulation. The cycle bound ``p_urgent_bound`` rests on the service
-assumption and runs in the harness only.
+assumption, so it runs in simulation on the harness alone, in the unit tests
+``formal_refresh`` and ``formal_refresh_short``. Each runs both modes at each
+``POSTPONE_MAX`` from 1 to 3 for 200,000 cycles, with the temperature flag
+toggled at random.
 
 In all-bank mode (task ``all_bank``) the proof is unbounded (``abc pdr``). An
 urgent rank then finishes a refresh within 10 cycles of turning urgent, so
@@ -314,6 +371,20 @@ of an urgent rank, because a rank that owes more keeps the refresh slot and
 may earn a new credit during its round, and a cycle bound of 61. Whether 4
 refreshes ahead would hold was not decided. Both tasks together take about
 1.5 CPU-minutes.
+
+The simulation of the harness shows what lies past that depth. At the
+proof's ``T_REFI`` of 256 clocks (``formal_refresh_short``), a same-bank rank
+owes more than ``POSTPONE_MAX`` after about 230 cycles, with the temperature
+flag set and urgent refreshes served in 4 cycles. Both ranks then owe a
+round of four REFsb in each window of 32 cycles, which is more than the
+engine can issue at that service time, so ``p_owed_limit`` fails. The run is
+a listed known issue. At a ``T_REFI`` of 512 clocks (``formal_refresh``) every
+property holds, and the longest urgent wait was 9 cycles in all-bank mode
+and 24 in same-bank mode. The specification's ``T_REFI`` of 4,680 clocks
+gives far longer windows, but it sets no least ``T_REFI`` for which the owed
+limit holds. In the failing run both ranks earned their credit in the same
+cycle, although rank 1 starts half a window behind rank 0, after the
+temperature flag had changed several times. That was not examined further.
 
 The same-bank depth exercises little of that case. A probe with a cycle
 bound of 8 first failed at step 60, so within 50 cycles no urgent rank waits

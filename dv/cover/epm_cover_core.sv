@@ -23,6 +23,11 @@ module epm_cover_core
     input epm_lat_wait_t      [ SUBCHANNELS-1:0]     i_lat_wait,
     input logic               [ SUBCHANNELS-1:0]     i_drain,
     input logic               [ SUBCHANNELS-1:0]     i_owed_max,
+    input logic                                      i_same_bank,
+    input logic               [ SUBCHANNELS-1:0][RANKS-1:0] i_owes,
+    input epm_lat_wait_t      [ SUBCHANNELS-1:0]     i_round_done,
+    input logic               [ SUBCHANNELS-1:0][ENTRY_W:0] i_wr_count,
+    input logic               [       ENTRY_W:0]     i_wr_high,
     input logic               [             1:0]     i_temp_hot,
     // Data path and tracker
     input logic               [ SUBCHANNELS-1:0]     i_line_valid,
@@ -30,8 +35,23 @@ module epm_cover_core
     input epm_dp_line_t       [ SUBCHANNELS-1:0]     i_line,
     input epm_local_rd_t      [ SUBCHANNELS-1:0]     i_local_rd,
     input epm_err_report_t    [    NREPORTS-1:0]     i_reports,
-    input logic               [ SUBCHANNELS-1:0][3:0] i_hazard
+    input logic               [ SUBCHANNELS-1:0][3:0] i_hazard,
+    input logic               [ SUBCHANNELS-1:0][PART_ENTRIES-1:0] i_read_valid,
+    input logic               [ SUBCHANNELS-1:0][PART_ENTRIES-1:0] i_read_scrub,
+    input logic               [ SUBCHANNELS-1:0][PART_ENTRIES-1:0] i_read_epoch,
+    input logic               [ SUBCHANNELS-1:0][PART_ENTRIES-1:0] i_write_valid
 );
+
+  // ---- Tracker occupancy ----
+  logic [SUBCHANNELS-1:0] part_busy;
+  logic [SUBCHANNELS-1:0] old_reads;
+
+  for (genvar sc = 0; sc < SUBCHANNELS; sc++) begin : g_part
+    assign part_busy[sc] = (i_read_valid[sc] != '0) || (i_write_valid[sc] != '0);
+    assign old_reads[sc] = (i_read_valid[sc] & ~i_read_scrub[sc] &
+                            (i_read_epoch[sc] ^ {PART_ENTRIES{i_epoch}})) != '0;
+  end
+
 
   // ---- Extent commands and results ----
   logic busy_r = 1'b0;
@@ -51,8 +71,18 @@ module epm_cover_core
   c_release_inflight :
   cover property (@(posedge i_clk) i_release_pending && !i_epoch_idle[!i_epoch]);
 
-  // Reset while an extent command runs
+  // The same, with host reads of the old epoch among them
+  c_release_reads_inflight :
+  cover property (@(posedge i_clk) i_release_pending && (old_reads != '0));
+
+  // Reset while an extent command runs, and with every partition in use
+  logic full_traffic_r = 1'b0;
+
+  always_ff @(posedge i_clk) full_traffic_r <= i_rst_n && (part_busy == '1);
+
   c_reset_extent_update : cover property (@(posedge i_clk) !i_rst_n && busy_r);
+  c_reset_traffic_extent :
+  cover property (@(posedge i_clk) !i_rst_n && busy_r && full_traffic_r);
 
   // ---- Refresh ----
   logic [SUBCHANNELS-1:0] ref_all_bank;
@@ -76,6 +106,29 @@ module epm_cover_core
 
   // A same-bank refresh due while a latency-class read waits
   c_ref_lat_wait : cover property (@(posedge i_clk) i_rst_n && (ref_waited != '0));
+
+  // A rank owes a same-bank refresh, and a latency-class read waits on the
+  // bank index that comes next in its round.
+  logic [SUBCHANNELS-1:0][RANKS-1:0] due_on_wait;
+
+  always_comb begin
+    due_on_wait = '0;
+    for (int sc = 0; sc < SUBCHANNELS; sc++) begin
+      for (int rank = 0; rank < RANKS; rank++) begin
+        logic found;
+        found = 1'b0;
+        for (int bank = 0; bank < BANKS_PER_BG; bank++) begin
+          if (!found && !i_round_done[sc][rank*BANKS_PER_BG+bank]) begin
+            found = 1'b1;
+            due_on_wait[sc][rank] = i_same_bank && i_owes[sc][rank] &&
+                i_lat_wait[sc][rank*BANKS_PER_BG+bank];
+          end
+        end
+      end
+    end
+  end
+
+  c_ref_due_on_wait : cover property (@(posedge i_clk) i_rst_n && (due_on_wait != '0));
 
   // ---- ECC outcomes ----
   logic [SUBCHANNELS-1:0] ecc_clean;
@@ -116,6 +169,7 @@ module epm_cover_core
   // after a pending read, write after a write.
   logic [3:0] hazard_any;
   logic [SUBCHANNELS-1:0] forward_drain;
+  logic [SUBCHANNELS-1:0] forward_high;
 
   always_comb begin
     hazard_any = '0;
@@ -124,6 +178,7 @@ module epm_cover_core
 
   for (genvar sc = 0; sc < SUBCHANNELS; sc++) begin : g_forward
     assign forward_drain[sc] = i_hazard[sc][0] && i_drain[sc];
+    assign forward_high[sc]  = i_hazard[sc][0] && (i_wr_count[sc] >= i_wr_high);
   end
 
   c_haz_raw_forward : cover property (@(posedge i_clk) i_rst_n && hazard_any[0]);
@@ -133,6 +188,9 @@ module epm_cover_core
 
   // A read served from a buffered write while its subchannel drains writes
   c_forward_at_drain : cover property (@(posedge i_clk) i_rst_n && (forward_drain != '0));
+
+  // The same, while the write queue holds at least the high watermark
+  c_forward_at_watermark : cover property (@(posedge i_clk) i_rst_n && (forward_high != '0));
 
   // Reads of a line not yet cleared
   logic [SUBCHANNELS-1:0] read_zero;
@@ -146,7 +204,7 @@ module epm_cover_core
   // ---- Core reset with traffic ----
   logic inflight_r = 1'b0;
 
-  always_ff @(posedge i_clk) inflight_r <= i_rst_n && (i_hazard != '0 || i_line_valid != '0);
+  always_ff @(posedge i_clk) inflight_r <= i_rst_n && (part_busy != '0);
 
   c_core_reset_inflight : cover property (@(posedge i_clk) !i_rst_n && inflight_r);
 

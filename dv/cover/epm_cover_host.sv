@@ -17,14 +17,6 @@ module epm_cover_host
     input epm_rsp_msg_t i_rsp_msg
 );
 
-  // ---- Requests in flight on the lane ----
-  int outstanding_r = 0;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) outstanding_r <= 0;
-    else outstanding_r <= outstanding_r + int'(i_req_valid) - int'(i_rsp_valid);
-  end
-
   // ---- Opcodes and classes ----
   c_op_read : cover property (@(posedge i_clk) i_req_valid && (i_req_msg.opcode == OPC_READ));
   c_op_write : cover property (@(posedge i_clk) i_req_valid && (i_req_msg.opcode == OPC_WRITE));
@@ -41,9 +33,7 @@ module epm_cover_host
   c_sts_access : cover property (@(posedge i_clk) i_rsp_valid && (i_rsp_msg.status == STS_ACCESS));
   c_rsp_poison : cover property (@(posedge i_clk) i_rsp_valid && i_rsp_msg.poison);
 
-  // ---- Host reset ----
-  c_host_reset_inflight : cover property (@(posedge i_clk) !i_rst_n && (outstanding_r > 0));
-
+  // ---- First access after a host reset ----
   // A port accepts its first message only in the cycle after the first
   // credit of the message's host and class, so the first access after a
   // reset is a request in that cycle. The direct build ignores the host
