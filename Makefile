@@ -82,6 +82,7 @@ include $(wildcard dv/unit/*/unit.mk dv/ddr5/unit.mk syn/unit.mk)
 
 # Test-plan cover points and formal properties in both top-level builds
 DV_BIND := dv/cover/epm_cover_host.sv dv/cover/epm_cover_core.sv dv/cover/epm_cover_bind.sv \
+           dv/cover/epm_cover_ports.sv dv/cover/epm_cover_ports_bind.sv \
            dv/cover/epm_cover_extent.sv dv/cover/epm_cover_extent_bind.sv \
            formal/cdc_fifo/epm_cdc_fifo_props.sv formal/cdc_fifo/epm_cdc_fifo_bind.sv \
            formal/extent_mgr/epm_extent_mgr_props.sv formal/extent_mgr/epm_extent_mgr_bind.sv \
@@ -183,14 +184,26 @@ coverage:
 # ---- Formal ----
 FORMAL_PROOFS := $(notdir $(patsubst %/,%,$(dir $(wildcard formal/*/*.sby))))
 
-# A proof with tasks runs each of them, and fails if any fails
+# A proof with tasks runs each of them, and fails if any fails. Every task
+# has a wall-clock limit in its .sby file, and a task that ends UNKNOWN,
+# TIMEOUT or ERROR fails like a disproved one. FORMAL_LIMIT only stops a run
+# of sby that hangs.
+FORMAL_LIMIT ?= 4000
+
 formal-%:
 	@mkdir -p $(BUILD)/formal
 	@mode="$$(awk '/^([a-z_]+: )?(mode|depth) / {printf "%s%s", sep, $$0; sep=", "}' formal/$*/$*.sby)"; \
-	if sby -f --prefix $(BUILD)/formal/$* formal/$*/$*.sby > $(BUILD)/formal/$*.log 2>&1; then \
-	  echo "PASS   formal $* ($$mode: $$(grep -o 'DONE.*' $(BUILD)/formal/$*.log | sort -u | paste -sd ' '))"; \
+	start=$$(date +%s); \
+	timeout -k 30 $(FORMAL_LIMIT) sby -f --prefix $(BUILD)/formal/$* formal/$*/$*.sby \
+	  > $(BUILD)/formal/$*.log 2>&1; rc=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	result="$$(grep -o 'DONE.*' $(BUILD)/formal/$*.log | sort -u | paste -sd ' ')"; \
+	other="$$(grep -o 'DONE ([A-Z]*' $(BUILD)/formal/$*.log | grep -v 'DONE (PASS')"; \
+	if [ $$rc -eq 0 ] && [ -n "$$result" ] && [ -z "$$other" ]; then \
+	  echo "PASS   formal $* ($$mode: $$result, $$seconds s)"; \
 	else \
-	  echo "FAIL   formal $* ($$mode: $$(grep -o 'DONE.*' $(BUILD)/formal/$*.log | sort -u | paste -sd ' '), see $(BUILD)/formal/$*.log)"; \
+	  [ $$rc -eq 124 ] && result="stopped after $(FORMAL_LIMIT) s"; \
+	  echo "FAIL   formal $* ($$mode: $${result:-no result}, $$seconds s, see $(BUILD)/formal/$*.log)"; \
 	  exit 1; \
 	fi
 

@@ -7,6 +7,7 @@ bmc: mode bmc
 bmc: depth 13
 cover: mode cover
 cover: depth 8
+timeout 1800
 
 [engines]
 bmc: abc bmc3
