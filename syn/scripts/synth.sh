@@ -33,12 +33,16 @@ fail() {
 }
 
 # ---- Synthesis ----
-start=$(date +%s)
-flow synth > "$log" 2>&1 || fail "flow synthesis failed"
-minutes=$(( ($(date +%s) - start + 59) / 60 ))
-
+# SYN_TIMING_ONLY=1 times the netlist of the last synthesis again
 results=$(flow print-RESULTS_DIR | sed -n 's/^RESULTS_DIR: //p')
 netlist=$results/1_2_yosys.v
+start=$(date +%s)
+if [ "${SYN_TIMING_ONLY:-0}" = 1 ]; then
+  [ -s "$netlist" ] || fail "has no netlist to time"
+else
+  flow synth > "$log" 2>&1 || fail "flow synthesis failed"
+fi
+minutes=$(( ($(date +%s) - start + 59) / 60 ))
 [ -s "$netlist" ] || fail "has no netlist"
 
 # ---- Timing ----

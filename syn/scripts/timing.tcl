@@ -128,6 +128,7 @@ proc type_filter {group} {
 # $searched endpoints of its clock is reported as such, never as met.
 set searched 2000
 set setup_rows {}
+set typed_worst [dict create]
 foreach {check corner delay} {setup WC max hold BC min} {
   set ends [find_timing_paths -path_delay $delay -corner $corner -group_path_count $searched \
               -endpoint_path_count 1 -sort_by_slack]
@@ -175,6 +176,10 @@ foreach {check corner delay} {setup WC max hold BC min} {
           set verdict [expr {$slack < 0 ? "VIOLATED" : "met"}]
           puts $out [format "%-24s %-12s %-8s %8s ps  %s" "$check $corner" $clock_name $group \
             $slack $verdict]
+          if {$check eq "setup"} {
+            lassign [path_ends $path_end] start end
+            dict set typed_worst "[unit_of $end] $group" [list $slack $start $end]
+          }
         }
       } else {
         puts $out [format "%-24s %-12s %-8s %s" "$check $corner" $clock_name $group \
@@ -185,14 +190,16 @@ foreach {check corner delay} {setup WC max hold BC min} {
 }
 
 # ---- Worst setup paths by unit ----
-# One path per endpoint, worst first
-set unit_worst [dict create]
+# One path per endpoint, worst first. A type found only by its own search
+# keeps the worst path of that search.
+set unit_worst $typed_worst
 puts $out ""
 puts $out [format "%-8s %-5s %-8s %-12s %-12s %s" slack depth group clock unit "start -> end"]
 foreach row $setup_rows {
   lassign $row slack group clock unit start end depth
-  if {![dict exists $unit_worst "$unit $group"]} {
-    dict set unit_worst "$unit $group" $slack
+  if {![dict exists $unit_worst "$unit $group"] ||
+      $slack < [lindex [dict get $unit_worst "$unit $group"] 0]} {
+    dict set unit_worst "$unit $group" [list $slack $start $end]
   }
 }
 foreach row [lrange $setup_rows 0 [expr {$listed - 1}]] {
@@ -204,7 +211,8 @@ foreach row [lrange $setup_rows 0 [expr {$listed - 1}]] {
 puts $out ""
 foreach key [lsort [dict keys $unit_worst]] {
   lassign $key unit group
-  puts $out [format "%-24s %-8s %8s ps" "worst setup $unit" $group [dict get $unit_worst $key]]
+  lassign [dict get $unit_worst $key] slack start end
+  puts $out [format "%-24s %-8s %8s ps  %s -> %s" "worst setup $unit" $group $slack $start $end]
 }
 close $out
 
