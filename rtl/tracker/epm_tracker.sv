@@ -294,21 +294,9 @@ module epm_tracker
     assign to_drop[sc]  = i_dp_line_valid[sc] && !line_scrub[sc] && line_old[sc];
   end
 
-  // The lane outputs are an AND-OR of the one-hot grant, because an encoded
-  // grant index would put an encoder and a decoder between the route lookup
-  // and the data multiplexer. A lane without a grant shows zeros.
-  epm_line_rsp_t [SUBCHANNELS-1:0]           line_offer;
-  logic          [     NLANES-1:0][SC_W-1:0] grant_index;
-
-  for (genvar sc = 0; sc < SUBCHANNELS; sc++) begin : g_offer
-    assign line_offer[sc].host   = line_host[sc];
-    assign line_offer[sc].tag    = line_tag[sc];
-    assign line_offer[sc].cls    = line_cls[sc];
-    assign line_offer[sc].poison = i_dp_line[sc].poison;
-    assign line_offer[sc].data   = i_dp_line[sc].data;
-  end
-
   for (genvar lane = 0; lane < NLANES; lane++) begin : g_lane
+    logic [SC_W-1:0] grant_index;
+
     for (genvar sc = 0; sc < SUBCHANNELS; sc++) begin : g_request
       assign lane_request[lane][sc] = i_dp_line_valid[sc] && line_route[sc][lane];
     end
@@ -321,24 +309,17 @@ module epm_tracker
         .i_req        (lane_request[lane]),
         .i_advance    (i_line_ready[lane]),
         .o_grant      (lane_grant[lane]),
-        .o_grant_index(grant_index[lane]),
+        .o_grant_index(grant_index),
         .o_grant_valid(lane_valid[lane])
     );
 
-    always_comb begin
-      o_line[lane] = '0;
-      for (int sc = 0; sc < SUBCHANNELS; sc++) begin
-        o_line[lane] |= line_offer[sc] & {$bits(epm_line_rsp_t) {lane_grant[lane][sc]}};
-      end
-    end
-
-    assign o_line_valid[lane] = lane_valid[lane];
+    assign o_line_valid[lane]  = lane_valid[lane];
+    assign o_line[lane].host   = line_host[grant_index];
+    assign o_line[lane].tag    = line_tag[grant_index];
+    assign o_line[lane].cls    = line_cls[grant_index];
+    assign o_line[lane].poison = i_dp_line[grant_index].poison;
+    assign o_line[lane].data   = i_dp_line[grant_index].data;
   end
-
-  // The arbiters keep their own pointers from the index
-  logic unused_grant_index;
-
-  assign unused_grant_index = ^grant_index;
 
   always_comb begin
     lane_taken = '0;

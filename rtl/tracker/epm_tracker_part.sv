@@ -393,31 +393,19 @@ module epm_tracker_part
   // An entry is counted as taken from stage B, a cycle before its allocation,
   // so stage A sees the same counts as with allocation in stage B. The sums
   // are formed from early signals, and the late stage-B decision and line
-  // free only select among them, the line free last. The forward decision
-  // of the request register is late too, because it sees the WR issue of
-  // this cycle. Pin is one-hot, so at most one pinned write is taken back
-  // from the write sum.
+  // free only select among them, the line free last. Pin is one-hot, so at
+  // most one pinned write is taken back from the write sum.
   logic [ENTRY_W:0] free_read_r;
   logic [ENTRY_W:0] free_write_r;
-  logic [ENTRY_W:0] free_write_nxt;
   logic [ENTRY_W:0] read_kept;
   logic [ENTRY_W:0] read_returned;
   logic [ENTRY_W:0] write_sum;
-  logic [ENTRY_W:0] write_less_one;
-  logic [ENTRY_W:0] write_less_two;
-  logic             tail_freed;
-  logic             pin_kept;
 
   assign read_kept = reserve_read ? (free_read_r - 1'b1) : free_read_r;
   assign read_returned = reserve_read ? free_read_r : (free_read_r + 1'b1);
-  assign write_sum = free_write_r + (ENTRY_W + 1)'($countones(freed_early));
-
-  assign tail_freed = ((freed_early & tail) != '0);
-  assign pin_kept = read_forward && tail_freed;
-  assign write_less_one = write_sum - 1'b1;
-  assign write_less_two = write_sum - (ENTRY_W + 1)'(2);
-  assign free_write_nxt = (reserve_write && pin_kept) ? write_less_two :
-      (reserve_write || pin_kept) ? write_less_one : write_sum;
+  assign write_sum = free_write_r + (ENTRY_W + 1)'($countones(
+      freed_early
+  )) - (ENTRY_W + 1)'((freed_early & pin) != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -425,7 +413,7 @@ module epm_tracker_part
       free_write_r <= (ENTRY_W + 1)'(ENTRIES);
     end else begin
       free_read_r  <= i_line_free ? read_returned : read_kept;
-      free_write_r <= free_write_nxt;
+      free_write_r <= reserve_write ? (write_sum - 1'b1) : write_sum;
     end
   end
 
@@ -433,25 +421,21 @@ module epm_tracker_part
   assign o_free_write = free_write_r;
 
   // ---- Line lookup ----
-  // Every entry compares its generation with the lanes before the index of
-  // the offered line selects it, to keep the compare off the lane
-  // arbitration path.
-  logic [ NLANES-1:0] entry_route[ENTRIES];
-  logic [ENTRIES-1:0] entry_old;
+  // The index of the offered line selects registered bits only, and the lane
+  // generations are compared after the select, one per lane.
+  logic [ NLANES-1:0] line_route;
+  logic               line_gen;
+  logic [ NLANES-1:0] line_current;
   logic [ENTRIES-1:0] read_old;
 
-  for (genvar i = 0; i < ENTRIES; i++) begin : g_entry_route
-    logic [NLANES-1:0] moved;
-
-    assign moved          = i_lane_gen ^ {NLANES{read_gen_r[i]}};
-    assign entry_route[i] = read_route_r[i] & ~moved;
-    assign entry_old[i]   = ((read_route_r[i] & moved) != '0);
-  end
+  assign line_route         = read_route_r[i_line_index];
+  assign line_gen           = read_gen_r[i_line_index];
+  assign line_current       = ~(i_lane_gen ^{NLANES{line_gen}});
 
   assign o_line_entry_valid = read_valid_r[i_line_index];
   assign o_line_scrub       = read_scrub_r[i_line_index];
-  assign o_line_old         = entry_old[i_line_index];
-  assign o_line_route       = entry_route[i_line_index];
+  assign o_line_old         = ((line_route & ~line_current) != '0);
+  assign o_line_route       = line_route & line_current;
   assign o_line_host        = read_host_r[i_line_index];
   assign o_line_tag         = read_tag_r[i_line_index];
   assign o_line_cls         = read_cls_r[i_line_index];
