@@ -136,7 +136,8 @@ module tb_epm_sched;
       .o_rddata      (phy_rddata),
       .o_rddata_valid(phy_rddata_valid),
       .i_timing      (timing),
-      .i_refresh     (refresh_cfg)
+      .i_refresh     (refresh_cfg),
+      .i_temp_hot    (temp_hot)
   );
 
   // ==========================================================================
