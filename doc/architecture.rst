@@ -195,6 +195,13 @@ watermarks, go when no read is ready, and are forced past their own age cap or
 while a release drains. Rows close on an adaptive timer or by auto-precharge when
 no queued entry hits the row.
 
+The page timer offers the PRE of one expired bank a cycle, picked by bank number.
+The expiry in the ready vector trails a command to the bank by four cycles, so the
+pick leaves out every bank that took a command in the last three cycles and every
+bank of a candidate in the final stage. A bank that has just been closed or used is
+therefore never offered, where its PRE would fail against the history and take
+the cycle of another bank's timer PRE.
+
 A miss that must not wait behind row hits claims its bank. Claims are folded from
 the queue entries into two bank vectors a cycle after the entries change, and are
 read by the readiness stage with the other bank bits. The table below gives the

@@ -69,60 +69,60 @@ module epm_sched
   assign fw_go = i_fw_pause && pause_r;
 
   // ---- Queues ----
-  logic          [       N-1:0]                rd_valid;
-  logic          [       N-1:0]                rd_hit;
-  logic          [       N-1:0]                rd_lat;
-  logic          [       N-1:0]                rd_aged;
-  logic          [       N-1:0]                rd_first;
-  logic          [       N-1:0][BANK_ID_W-1:0] rd_bank_id;
-  logic          [       N-1:0]                wr_valid;
-  logic          [       N-1:0]                wr_hit;
+  logic          [             N-1:0]                rd_valid;
+  logic          [             N-1:0]                rd_hit;
+  logic          [             N-1:0]                rd_lat;
+  logic          [             N-1:0]                rd_aged;
+  logic          [             N-1:0]                rd_first;
+  logic          [             N-1:0][BANK_ID_W-1:0] rd_bank_id;
+  logic          [             N-1:0]                wr_valid;
+  logic          [             N-1:0]                wr_hit;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [       N-1:0]                wr_lat;
+  logic          [             N-1:0]                wr_lat;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [       N-1:0]                wr_aged;
-  logic          [       N-1:0]                wr_first;
-  logic          [       N-1:0][BANK_ID_W-1:0] wr_bank_id;
-  epm_cand_t                                   rd_col_cand;
-  epm_cand_t                                   rd_row_cand;
-  epm_cand_t                                   wr_col_cand;
-  epm_cand_t                                   wr_row_cand;
-  logic          [   BANKS-1:0]                bank_hit_r;
-  logic          [   BANKS-1:0]                bank_miss_r;
-  logic          [   BANKS-1:0]                page_keep;
-  logic          [   BANKS-1:0]                aged_hit_r;
-  logic          [   BANKS-1:0]                lat_hit_r;
-  logic          [   RANKS-1:0]                lat_rank_r;
-  logic                                        lat_act;
-  logic                                        lat_act_rank;
-  logic          [LAT_ACT_CYCLES-1:0][RANKS-1:0] lat_act_r;
-  logic          [   RANKS-1:0]                write_hold;
-  logic          [   RANKS-1:0]                refresh_hold;
-  logic          [   BANKS-1:0]                lat_claim_r;
-  logic          [   BANKS-1:0]                aged_claim_r;
-  logic                                        drain;
-  logic                                        col_last;
-  logic                                        act_seen;
-  logic          [BANK_ID_W-1:0]               act_bank;
-  logic          [    ROW_W-1:0]               act_row;
+  logic          [             N-1:0]                wr_aged;
+  logic          [             N-1:0]                wr_first;
+  logic          [             N-1:0][BANK_ID_W-1:0] wr_bank_id;
+  epm_cand_t                                         rd_col_cand;
+  epm_cand_t                                         rd_row_cand;
+  epm_cand_t                                         wr_col_cand;
+  epm_cand_t                                         wr_row_cand;
+  logic          [         BANKS-1:0]                bank_hit_r;
+  logic          [         BANKS-1:0]                bank_miss_r;
+  logic          [         BANKS-1:0]                page_keep;
+  logic          [         BANKS-1:0]                aged_hit_r;
+  logic          [         BANKS-1:0]                lat_hit_r;
+  logic          [         RANKS-1:0]                lat_rank_r;
+  logic                                              lat_act;
+  logic                                              lat_act_rank;
+  logic          [LAT_ACT_CYCLES-1:0][    RANKS-1:0] lat_act_r;
+  logic          [         RANKS-1:0]                write_hold;
+  logic          [         RANKS-1:0]                refresh_hold;
+  logic          [         BANKS-1:0]                lat_claim_r;
+  logic          [         BANKS-1:0]                aged_claim_r;
+  logic                                              drain;
+  logic                                              col_last;
+  logic                                              act_seen;
+  logic          [     BANK_ID_W-1:0]                act_bank;
+  logic          [         ROW_W-1:0]                act_row;
 
   // ---- Bank holds ----
-  logic          [   BANKS-1:0]                bank_hold;
-  epm_bank_ref_t                               last_row;
-  epm_bank_ref_t                               last_close;
-  epm_bank_ref_t [NEAR_ROW-1:0]                near_row;
-  epm_bank_ref_t [NEAR_COL-1:0]                near_col;
+  logic          [         BANKS-1:0]                bank_hold;
+  epm_bank_ref_t                                     last_row;
+  epm_bank_ref_t                                     last_close;
+  epm_bank_ref_t [      NEAR_ROW-1:0]                near_row;
+  epm_bank_ref_t [      NEAR_COL-1:0]                near_col;
 
   assign near_col = {last_row, last_close};
 
   // ---- Bank views ----
   // The queues read a few bits per bank from the ready vector, and the slots
   // of their picked banks one cycle later. A new entry reads its bank here.
-  epm_view_vec_t        view;
-  epm_slots_vec_t       slots_r;
-  epm_bank_view_t       alloc_view;
-  logic                 alloc_hit;
-  logic [BANK_ID_W-1:0] alloc_bank;
+  epm_view_vec_t                  view;
+  epm_slots_vec_t                 slots_r;
+  epm_bank_view_t                 alloc_view;
+  logic                           alloc_hit;
+  logic           [BANK_ID_W-1:0] alloc_bank;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_view
     assign view[b].rd_ok    = i_bank[b].rd_ok && !bank_hold[b];
@@ -420,14 +420,15 @@ module epm_sched
   end
 
   // ---- Page close ----
-  logic      [    BANKS-1:0] close_rdy_r;
-  logic      [    BANKS-1:0] close_req;
+  logic         [    BANKS-1:0] close_rdy_r;
+  logic         [    BANKS-1:0] close_req;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic      [    BANKS-1:0] close_grant;
+  logic         [    BANKS-1:0] close_grant;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [BANK_ID_W-1:0] close_index;
-  logic                      close_found;
-  epm_cand_t                 page_cand;
+  logic         [BANK_ID_W-1:0] close_index;
+  logic                         close_found;
+  epm_cand_t                    page_cand;
+  epm_special_t                 special_cand;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -439,12 +440,24 @@ module epm_sched
     end
   end
 
+  // The expiry reaches close_rdy_r four cycles after a command to its bank.
+  // Banks with a command since then, or a candidate that may issue one now,
+  // are left out, because a PRE picked for them would fail against the
+  // history and take the cycle of another bank's timer PRE.
+  logic [BANKS-1:0] recent_banks;
+  logic [BANKS-1:0] close_block;
+
   always_comb begin
-    close_req = close_rdy_r & ~bank_hit_r;
-    if (page_cand.valid) begin
-      close_req[{page_cand.cmd.rank, page_cand.cmd.bg, page_cand.cmd.bank}] = 1'b0;
-    end
+    close_block = recent_banks;
+    close_block = close_block | epm_bank_touch(rd_col_cand.valid, rd_col_cand.cmd);
+    close_block = close_block | epm_bank_touch(wr_col_cand.valid, wr_col_cand.cmd);
+    close_block = close_block | epm_bank_touch(rd_row_cand.valid, rd_row_cand.cmd);
+    close_block = close_block | epm_bank_touch(wr_row_cand.valid, wr_row_cand.cmd);
+    close_block = close_block | epm_bank_touch(page_cand.valid, page_cand.cmd);
+    close_block = close_block | epm_bank_touch(special_cand.valid, special_cand.cmd);
   end
+
+  assign close_req = close_rdy_r & ~bank_hit_r & ~close_block;
 
   epm_pick_first #(
       .N(BANKS)
@@ -486,7 +499,6 @@ module epm_sched
   };
 
   // ---- Refresh and firmware ----
-  epm_special_t special_cand;
 
   epm_sched_special u_special (
       .i_clk     (i_clk),
@@ -525,6 +537,7 @@ module epm_sched
       .o_hold         (bank_hold),
       .o_last_row     (last_row),
       .o_last_close   (last_close),
+      .o_recent       (recent_banks),
       .o_lat_act      (lat_act),
       .o_lat_act_rank (lat_act_rank),
       .o_act_seen     (act_seen),

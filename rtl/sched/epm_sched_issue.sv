@@ -39,6 +39,7 @@ module epm_sched_issue
     output logic          [BANKS-1:0] o_hold,
     output epm_bank_ref_t             o_last_row,
     output epm_bank_ref_t             o_last_close,
+    output logic          [BANKS-1:0] o_recent,
 
     // ACT of a latency-class read this cycle, and its rank
     output logic o_lat_act,
@@ -147,6 +148,19 @@ module epm_sched_issue
 
   assign o_last_row   = epm_bank_ref(bank_command(row_hist_r[0]), row_hist_r[0].cmd);
   assign o_last_close = epm_bank_ref(bank_command(col_hist_r[0]), col_hist_r[0].cmd);
+
+  // ---- Recent banks ----
+  // Banks that took a command in the last three cycles, which the page
+  // expiry in the ready vector does not show yet
+  localparam int RECENT = 3;
+
+  always_comb begin
+    o_recent = '0;
+    for (int back = 0; back < RECENT; back++) begin
+      o_recent = o_recent | epm_bank_touch(row_hist_r[back].valid, row_hist_r[back].cmd) |
+          epm_bank_touch(col_hist_r[back].valid, col_hist_r[back].cmd);
+    end
+  end
 
   // ---- ACT window ----
   // The scheduler issues every ACT, so it keeps the rank's last four ACT
@@ -486,9 +500,19 @@ module epm_sched_issue
   end
 
   a_table_exact :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $stable(col_needs_r) && $stable(act_needs_r) |-> table_ok)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $stable(
+      col_needs_r
+  ) && $stable(
+      act_needs_r
+  ) |-> table_ok)
   else $error("epm_sched_issue: history table differs from the full history compare");
+
+  // A timer PRE candidate is never held by the history
+  a_page_fresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_page_row.valid |-> history_need(
+      i_page_row.cmd, '0
+  ) == '0)
+  else $error("epm_sched_issue: page timer PRE offered for a bank that the history holds");
 
   a_one_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_ref_done && o_fw_done))

@@ -124,6 +124,27 @@ package epm_sched_pkg;
     ref_bank.bank  = {cmd.rank, cmd.bg, cmd.bank};
     return ref_bank;
   endfunction
+
+  // Banks that a command changes, or holds off for the pick history
+  function automatic logic [BANKS-1:0] epm_bank_touch(input logic valid, input epm_phy_cmd_t cmd);
+    logic [BANKS-1:0] banks;
+    banks = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      logic [BANK_ID_W-1:0] id;
+      logic                 same_rank;
+      logic                 same_index;
+      id         = BANK_ID_W'(b);
+      same_rank  = (id[BANK_ID_W-1] == cmd.rank);
+      same_index = (id[BANK_W-1:0] == cmd.bank);
+      case (cmd.cmd)
+        CMD_ACT, CMD_PRE, CMD_RD, CMD_WR: banks[b] = (id == {cmd.rank, cmd.bg, cmd.bank});
+        CMD_PREAB, CMD_REFAB, CMD_MRW, CMD_MPC: banks[b] = same_rank;
+        CMD_PRESB, CMD_REFSB: banks[b] = same_rank && same_index;
+        default: banks[b] = 1'b0;
+      endcase
+    end
+    return valid ? banks : '0;
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [REM_W-1:0] epm_max_rem(input logic [REM_W-1:0] first,
@@ -383,9 +404,9 @@ package epm_sched_pkg;
   function automatic epm_hist_tab_t epm_hist_add(
       input epm_hist_tab_t tab, input epm_sched_cmd_t y, input int distance,
       input epm_col_needs_t col_needs, input epm_act_needs_t act_needs);
-    epm_hist_tab_t        result;
-    logic [BANK_ID_W-1:0] bank_id;
-    logic [1:0]           relation;
+    epm_hist_tab_t                 result;
+    logic          [BANK_ID_W-1:0] bank_id;
+    logic          [          1:0] relation;
     result  = tab;
     bank_id = {y.cmd.rank, y.cmd.bg, y.cmd.bank};
     if (!y.valid) return result;
@@ -398,8 +419,8 @@ package epm_sched_pkg;
             if (y.cmd.rank != 1'(r)) relation = 2'(REL_OTHER_RANK);
             else if (y.cmd.bg == BG_W'(g)) relation = 2'(REL_SAME_BG);
             else relation = 2'(REL_OTHER_BG);
-            result.col[second][r][g] = result.col[second][r][g] | epm_need_mask(
-                col_needs[y.cmd.cmd==CMD_WR][second][relation][y.slot][distance-1]);
+            result.col[second][r][g] = result.col[second][r][g] |
+                epm_need_mask(col_needs[y.cmd.cmd==CMD_WR][second][relation][y.slot][distance-1]);
           end
         end
       end
@@ -429,9 +450,9 @@ package epm_sched_pkg;
   // Slots that the table rules out for command x
   function automatic epm_need_mask_t epm_hist_lookup(input epm_hist_tab_t tab,
                                                      input epm_phy_cmd_t x);
-    logic [BANK_ID_W-1:0] bank_id;
-    logic                 blocked;
-    epm_need_mask_t       mask;
+    logic           [BANK_ID_W-1:0] bank_id;
+    logic                           blocked;
+    epm_need_mask_t                 mask;
     bank_id = {x.rank, x.bg, x.bank};
     mask    = '0;
     if (epm_is_col(x.cmd)) begin

@@ -1700,6 +1700,28 @@ module tb_epm_sched;
     end
     $display("page, pairs with PAGE_MAX 100: %0d timer PRE checked", page_timer_exact);
 
+    // Lone reads to two banks, the lower bank number first, so that the
+    // second bank's timer falls due a few cycles after the first one's PRE
+    timer_before = page_timer_exact;
+    for (int gap = 0; gap < 9; gap++) begin
+      probe_t probe;
+      probe.dram      = '0;
+      probe.dram.bg   = BG_W'(0);
+      probe.dram.bank = BANK_W'(3);
+      probe.dram.row  = ROW_W'(17'h2C0 + gap);
+      probe.dram.col  = COL_W'(gap);
+      probe.is_write  = 1'b0;
+      probes.push_back(probe);
+      repeat (gap) @(posedge clk);
+      probe.dram.bg   = BG_W'(5);
+      probe.dram.bank = BANK_W'(2);
+      probes.push_back(probe);
+      repeat (250) @(posedge clk);
+    end
+    $display("page, lone reads to two banks: %0d timer PRE checked",
+             page_timer_exact - timer_before);
+    if (page_timer_exact - timer_before != 18) fail("two banks' timer PREs were not all checked");
+
     page_config(1'b0, 16, 16);
     kept_before = page_kept;
     page_stream(8, 30, 1'b0, 1'b0, acts);
