@@ -194,4 +194,3 @@ direct_corner_refresh_steer_ARGS  := +test=refresh_steer +verilator+seed+3406 $(
 TOP_TESTS += direct_corner_sched_age_hits
 direct_corner_sched_age_hits_BUILD := direct
 direct_corner_sched_age_hits_ARGS  := +test=sched_age_hits +refresh=0 +verilator+seed+3505 $(TOP_RUN)
-direct_corner_sched_age_hits_XFAIL := 1
