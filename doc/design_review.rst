@@ -21,8 +21,9 @@ prefix. A finding whose coverage is incomplete says so.
    ID     Failing case                                 Severity    Fix                                          Covered by
    =====  ===========================================  ==========  ===========================================  ==========================================
    DR-01  Write, read, write to one line: the second   Hang        The write-after-read vector records only     ``tracker`` (the sequence directly),
-          write waits for a forwarded read that never              reads that will issue a RD, and a bit        ``direct_same_line``, ``direct_model_t3``
-          issues                                                   clears when the read's entry is freed
+          write waits for a forwarded read that never              reads that will issue a RD. An allocation    ``direct_same_line``, ``direct_model_t3``
+          issues                                                   counts a RD of its own cycle as issued,
+                                                                   and a bit clears on that RD
    DR-02  A scrub write-back lands after the clear's   Data leak   Any write to the line admitted after the     ``tracker`` (write-back drop),
           zero write of a reassigned extent                        scrub read drops the write-back, and scrub   ``direct_model_t5``,
                                                                    entries carry the drain epoch                ``direct_model_e2``
@@ -31,7 +32,10 @@ prefix. A finding whose coverage is incomplete says so.
                                                                    bandwidth class, minimum clear rate          (demanded region first)
    DR-04  A host that takes no responses holds every   Cross-host  Per-port response buffers, read entries      ``host_port_switched``,
           read entry                                   hang        freed when the line moves there, response    ``direct_model_e3``,
-                                                                   credits per host                             ``direct_release_stalled``
+                                                                   credits per host                             ``direct_release_stalled``,
+                                                                                                                ``direct_tags_all`` and ``switched_tags_all``
+                                                                                                                (another host's mean read latency while
+                                                                                                                one host withholds 128 responses)
    DR-05  An urgent refresh loses to latency reads     Protocol    Urgent one credit before the limit, blocks   ``sched`` (refresh deadlines checked by
           without bound                                            every ACT to its banks, never cancelled      the DDR5 model with latency reads),
                                                                                                                 ``direct_corner_refresh_lat_wait``
@@ -39,8 +43,10 @@ prefix. A finding whose coverage is incomplete says so.
           forever under read load                                  release is pending                           ``direct_corner_sched_age`` (a lone
                                                                                                                 write within its age bound),
                                                                                                                 ``direct_corner_sched_drain``
-   DR-07  In the switched build one host stalls or     Isolation   Request credits per host and class,          ``host_port_switched``, ``qos_switched``
-          starves all 16                                           response credits per host
+   DR-07  In the switched build one host stalls or     Isolation   Request credits per host and class,          ``host_port_switched``, ``qos_switched``,
+          starves all 16                                           response credits per host                    ``switched_credits_all``,
+                                                                                                                ``switched_tags_all``,
+                                                                                                                ``switched_qos_tokens``
    DR-08  Forced all-bank refresh behind tRAS and tWR  Target      The same-bank window follows the current     ``sched`` (same-bank mode with the
           breaks the latency maximum                   miss        rate, urgent same-bank refresh issues        temperature flag toggled)
                                                                    REFsb, a scheduled refresh blocks new
@@ -89,8 +95,9 @@ Each was checked against the design as built.
    ID     Failing case                                 Severity    Outcome                                      Covered by
    =====  ===========================================  ==========  ===========================================  ==========================================
    R2-1   A stalled host's pooled read keeps the old   Hang        Fixed. Epochs are counted from admission     ``tracker`` (stage B reject),
-          epoch busy, so no release completes                      stage B, and stage B rechecks extent state   ``decode_extent`` (release drain). No
-                                                                   and owner and answers ACCESS                 top-level test of the stalled host yet
+          epoch busy, so no release completes                      stage B, and stage B rechecks extent state   ``decode_extent`` (release drain),
+                                                                   and owner and answers ACCESS                 ``direct_release_stalled``,
+                                                                                                                ``switched_release_stalled``
    R2-2   No write-to-write limit within a bank group  Data        Fixed. tCCD_L_WR and tREFSBRD are            ``ddr5_model``, ``sched``, top-level
           for x4 devices, and no REFsb to ACT gap      corruption  programmable, enforced and checked by the    tests
                                                                    device model
@@ -143,9 +150,9 @@ tests are top-level tests of the direct build.
           waits for the new owner's clear instead,
           up to 7 ms
    R3-2   Four extents are Clearing and firmware       Minor       Fixed in the specification. A Reassign of    ``direct_corner_clear_slots``,
-          reassigns one of them to another host. The               a Clearing extent keeps its slot and ends    ``decode_extent``
-          specification refuses an Add or Reassign                 OK, and the clear restarts for the new
-          that needs a fifth slot, and the protocol                owner (interface specification, section 6)
+          reassigns one of them to another host. The               a Clearing extent keeps its slot and ends    ``decode_extent``,
+          specification refuses an Add or Reassign                 OK, and the clear restarts for the new       ``switched_corner_clear_slots``,
+          that needs a fifth slot, and the protocol                owner (interface specification, section 6)   ``switched_extent_clear``
           models reserve the slot when a Reassign is
           accepted, so whether the command ends OK or
           BUSY is not defined
@@ -210,15 +217,16 @@ the test that covers it.
           stage-B owner check passes, the write is                 park at once, and stage B answers a
           admitted OK after the command has ended,                 stale host request with ACCESS
           and the restarted clear zeroes the line
-   R4-2   A row-hit read stream to one bank whose      Target      None yet. The age bound of the interface     None. Listed in the README's known
-          own entries reach ``RD_AGE_CAP``, and an     miss        specification, section 12.4, excludes a      issues
-          aged read that misses the row. Aged hits                 second aged request, so the case has no
-          outrank the aged miss, even younger ones,                bound
-          so the miss cannot precharge the row while
-          aged hits keep arriving
-   R4-3   A lone read to a row that the next read of   Bandwidth   None yet. Section 12.4 of the interface      ``direct_corner_page_close`` checks the
-          its host will hit. The read carries                      specification states the rule, so the        rule as stated. The page timer has no
-          auto-precharge because no other queued                   adaptive page timer acts only on rows that   top-level test
-          request hits the row, so a serial row-hit                no queued request closes
-          stream never finds its row open
+   R4-2   A row-hit read stream to one bank whose      Target      Fixed. A request that ages while its bank    ``direct_corner_sched_age_hits``,
+          own entries reach ``RD_AGE_CAP``, and an     miss        is claimed by an aged miss and hits the      ``sched``
+          aged read that misses the row. Aged hits                 open row issues nothing to the bank until
+          outrank the aged miss, even younger ones,                the claim ends, and aged requests of a
+          so the miss cannot precharge the row while               bank go in the order they aged. The bound
+          aged hits keep arriving                                  of section 12.4 holds when every aged
+                                                                   request of the bank is of one kind
+   R4-3   A lone read to a row that the next read of   Bandwidth   Fixed. A lone RD or WR keeps its row while   ``direct_page_fixed``,
+          its host will hit. The read carries                      the bank's page timeout is above             ``direct_page_adaptive``,
+          auto-precharge because no other queued                   ``PAGE_MIN`` and no queued request misses    ``direct_page_adaptive_floor``,
+          request hits the row, so a serial row-hit                it, and the timeout grows on hits and on     ``direct_page_closed``,
+          stream never finds its row open                          an ACT that reopens the last closed row      ``direct_corner_page_close``
    =====  ===========================================  ==========  ===========================================  ==========================================

@@ -189,8 +189,7 @@ TOP_TESTS += direct_corner_refresh_steer
 direct_corner_refresh_steer_BUILD := direct
 direct_corner_refresh_steer_ARGS  := +test=refresh_steer +verilator+seed+3406 $(TOP_RUN)
 
-# ---- Aged row hits against an aged row miss (R4-2) ----
-# Known failure: the miss waits until the row hits stop
+# ---- Aged row hits against an aged row miss ----
 TOP_TESTS += direct_corner_sched_age_hits
 direct_corner_sched_age_hits_BUILD := direct
 direct_corner_sched_age_hits_ARGS  := +test=sched_age_hits +refresh=0 +verilator+seed+3505 $(TOP_RUN)

@@ -63,7 +63,8 @@ is compiled without line coverage), so each run of `make test` leaves the covera
 data that `make coverage` merges. `make test` prints one line per
 test and closes with `N passed, N failed`. A test listed as a known failure runs and is
 reported as XFAIL, but does not fail the target, and one that passes is reported as
-XPASS. `.ci/run` can name targets that still miss their limit, which would run and
+XPASS. A known failure that does not build or reaches the wall-clock limit is a
+failure. `.ci/run` can name targets that still miss their limit, which would run and
 print their result without failing the job alone. No target is named at present.
 
 `make model` runs the protocol models with rumur. `make synth` runs unit-by-unit
