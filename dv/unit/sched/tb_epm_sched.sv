@@ -1784,6 +1784,8 @@ module tb_epm_sched;
     free_max      = 60;
   endtask
 
+`include "tb_epm_sched_aged.svh"
+
   // ==========================================================================
   // Test
   // ==========================================================================
@@ -1903,6 +1905,13 @@ module tb_epm_sched;
       end
       if (u_model.violations() != 0) fail("the DDR5 model flagged a violation");
       if (latency_missed) fail("latency class over the specification's bounds");
+      $display("TEST PASSED");
+      $finish;
+    end
+
+    // Aged-request corner cases, run on their own
+    if (aged_case_mode()) begin
+      aged_cases();
       $display("TEST PASSED");
       $finish;
     end

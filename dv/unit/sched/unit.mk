@@ -11,11 +11,16 @@ sched_SRCS := rtl/pkg/epm_pkg.sv rtl/pkg/epm_reg_pkg.sv rtl/common/epm_fifo.sv \
               rtl/sched/epm_sched.sv rtl/sched/epm_bank_state.sv rtl/sched/epm_bank_timing.sv \
               rtl/refresh/epm_fw_queue.sv rtl/refresh/epm_refresh.sv \
               dv/ddr5/epm_ddr5_ref_cfg.sv dv/ddr5/epm_ddr5_model.sv dv/unit/sched/tb_epm_sched.sv
+sched_FLAGS := -Idv/unit/sched
+
+# The aged-request cases sit in a file that the testbench includes
+$(BUILD)/unit/sched/Vtb_epm_sched: dv/unit/sched/tb_epm_sched_aged.svh
 
 # Latency class under load with each refresh mode, from the same testbench
 UNIT_TESTS += sched_latency
 sched_latency_TOP  := tb_epm_sched
 sched_latency_SRCS := $(sched_SRCS)
+sched_latency_FLAGS := $(sched_FLAGS)
 sched_latency_ARGS := +latency
 # Known failure: with all-bank refresh the 99.9th percentile is 173 to 196 cycles over idle, because tRFC alone is 177 cycles
 sched_latency_XFAIL := 1
@@ -24,10 +29,35 @@ sched_latency_XFAIL := 1
 UNIT_TESTS += sched_latency_same_bank
 sched_latency_same_bank_TOP  := tb_epm_sched
 sched_latency_same_bank_SRCS := $(sched_SRCS)
+sched_latency_same_bank_FLAGS := $(sched_FLAGS)
 sched_latency_same_bank_ARGS := +latency +same_bank_only
 
 # Bandwidth targets with refresh off and in each refresh mode
 UNIT_TESTS += sched_bandwidth
 sched_bandwidth_TOP  := tb_epm_sched
 sched_bandwidth_SRCS := $(sched_SRCS)
+sched_bandwidth_FLAGS := $(sched_FLAGS)
 sched_bandwidth_ARGS := +bandwidth
+
+# Latency-class hit under an aged miss's claim on its bank
+UNIT_TESTS += sched_aged_lat_hit
+sched_aged_lat_hit_TOP   := tb_epm_sched
+sched_aged_lat_hit_SRCS  := $(sched_SRCS)
+sched_aged_lat_hit_FLAGS := $(sched_FLAGS)
+sched_aged_lat_hit_ARGS  := +aged_lat_hit
+
+# Aged read beside a write stream to other bank groups, and the mirror
+UNIT_TESTS += sched_aged_turnaround
+sched_aged_turnaround_TOP   := tb_epm_sched
+sched_aged_turnaround_SRCS  := $(sched_SRCS)
+sched_aged_turnaround_FLAGS := $(sched_FLAGS)
+sched_aged_turnaround_ARGS  := +aged_turnaround
+# Known failure: an aged read waits as long as non-aged writes to the other bank groups of its rank renew tWTR, and an aged write likewise behind reads at tCCD_S
+sched_aged_turnaround_XFAIL := 1
+
+# Page timer PRE after a lone RD or WR when tRAS, tRTP or tWR outlast T + 5
+UNIT_TESTS += sched_page_recovery
+sched_page_recovery_TOP   := tb_epm_sched
+sched_page_recovery_SRCS  := $(sched_SRCS)
+sched_page_recovery_FLAGS := $(sched_FLAGS)
+sched_page_recovery_ARGS  := +page_recovery
