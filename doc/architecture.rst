@@ -220,7 +220,10 @@ opened.
 A first-stage row pick is masked out of the next pick, so that it cannot be
 offered twice. A latency-class pick is exempt and is offered again at once when it
 missed its slot, as at the end of tRFCsb, where the ACTs of a whole bank index
-compete. A second ACT or PRE of a pick that did issue fails against the history.
+compete. A pick of an aged entry is exempt too. Masked, it would be offered only
+every other cycle, and a RD stream at tCCD_S takes the slots that an ACT needs in
+exactly those cycles. A second ACT or PRE of a pick that did issue fails against
+the history.
 
 Writes stop on a rank from the ACT of a latency-class read until its RD issues,
 while a latency-class read hits an open row of the rank, and from one
@@ -230,6 +233,12 @@ the turnaround (CWL + 8 + tWTR_L, 17.5 cycles at the reset timings). The hold
 starts at the ACT because the entry's hit bit shows five cycles after it. A write
 past its age cap is not held, so a steady latency-class stream cannot starve the
 writes of a rank.
+
+An aged write that hits its open row, and is not blocked by a hazard, holds reads
+in the same way. It stops the bandwidth-class reads of the subchannel that are not
+past their age cap, so that a RD stream cannot renew tRTW ahead of it. The vector
+is folded from the write entries a cycle after they change. Aged reads and
+latency-class reads are not held.
 
 The refresh engine earns credit per rank and issues same-bank refreshes one bank
 index at a time, choosing an index where no latency-class read waits. While a

@@ -149,6 +149,10 @@ module epm_sched
   assign alloc_view = view[alloc_bank];
   assign alloc_hit  = i_bank[alloc_bank].open && (i_bank[alloc_bank].row == i_alloc.dram.row);
 
+  // ---- Turnaround hold vectors ----
+  logic             aged_write_r;
+  logic [RANKS-1:0] read_hold;
+
   epm_sched_queue #(
       .IS_WRITE(1'b0),
       .OWN_ROW (2)
@@ -174,7 +178,7 @@ module epm_sched
       .i_pause        (i_fw_pause),
       .i_col_may_issue(!col_last),
       .i_drain        (1'b0),
-      .i_lat_rank     ('0),
+      .i_hold_rank    (read_hold),
       .i_keep         (page_keep),
       .o_valid        (rd_valid),
       .o_hit          (rd_hit),
@@ -211,7 +215,7 @@ module epm_sched
       .i_pause        (i_fw_pause),
       .i_col_may_issue(!col_last),
       .i_drain        (drain),
-      .i_lat_rank     (write_hold),
+      .i_hold_rank    (write_hold),
       .i_keep         (page_keep),
       .o_valid        (wr_valid),
       .o_hit          (wr_hit),
@@ -319,6 +323,27 @@ module epm_sched
       end
     end
   end
+
+  // ---- Turnaround hold ----
+  // An aged write that hits its open row holds back the bandwidth-class reads
+  // of the subchannel that are not aged. A RD stream at tCCD_S would otherwise
+  // renew tRTW ahead of the write as long as it lasts.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aged_write_r <= 1'b0;
+    end else begin
+      logic write_any;
+      write_any = 1'b0;
+      for (int e = 0; e < N; e++) begin
+        if (wr_valid[e] && wr_hit[e] && wr_aged[e] && wr_first[e] && !i_wr_blocked[e]) begin
+          write_any = 1'b1;
+        end
+      end
+      aged_write_r <= write_any;
+    end
+  end
+
+  assign read_hold = {RANKS{aged_write_r}};
 
   always_comb begin
     write_hold = lat_rank_r | refresh_hold;

@@ -37,7 +37,7 @@ module epm_sched_queue
     input logic                         i_pause,
     input logic                         i_col_may_issue,
     input logic                         i_drain,
-    input logic          [    RANKS-1:0] i_lat_rank,
+    input logic          [    RANKS-1:0] i_hold_rank,
     input logic          [    BANKS-1:0] i_keep,
 
     // Entry view for the scheduler
@@ -202,6 +202,7 @@ module epm_sched_queue
   // Writes stop on a rank where a latency-class read hits an open row, so
   // that the read does not wait out write-to-read turnarounds. An aged write
   // still goes, so that a steady latency-class stream cannot starve writes.
+  // A held rank stops the bandwidth-class reads that are not aged the same way.
   // A miss precharges a row kept by hits only when it outranks them.
   logic [N-1:0] target;
   logic [N-1:0] act_block;
@@ -225,7 +226,7 @@ module epm_sched_queue
     assign act_block[e] = target[e] && (IS_WRITE || i_ref_req.urgent || !entry_r[e].lat);
     assign col_block[e] = (target[e] &&
         (IS_WRITE || i_ref_req.urgent || (i_ref_req.same_bank && !entry_r[e].lat))) ||
-        (IS_WRITE && i_lat_rank[rank] && !aged_r[e]);
+        (i_hold_rank[rank] && !aged_r[e] && (IS_WRITE || !entry_r[e].lat));
     assign pre_allow[e] = pre_free_r[e] || (entry_r[e].lat && pre_lat_r[e]) ||
         ((aged_r[e] || (IS_WRITE && i_drain)) && pre_aged_r[e]);
 
@@ -239,10 +240,12 @@ module epm_sched_queue
 
     assign col_mask[e] = (near_col != '0) ||
         (o_col_cand.valid && i_col_may_issue && (o_col_cand.index == ENTRY_W'(e)));
-    // A latency-class entry stays eligible beside its own pick, so that a
-    // pick that misses its slot is offered again at once. A second ACT or PRE
-    // of an issued pick fails against the history in the final stage.
-    assign row_mask[e] = entry_r[e].lat ?
+    // A latency-class or aged entry stays eligible beside its own pick, so
+    // that a pick that misses its slot is offered again at once. A second ACT
+    // or PRE of an issued pick fails against the history in the final stage.
+    // A masked aged ACT would be offered only every other cycle, and a RD
+    // stream at tCCD_S can hold those cycles' slots for as long as it lasts.
+    assign row_mask[e] = (entry_r[e].lat || aged_r[e]) ?
         ((near_row & ~(NEAR_ROW'(1) << OWN_ROW)) != '0) :
         ((near_row != '0) || (o_row_cand.valid && (o_row_cand.index == ENTRY_W'(e))));
   end

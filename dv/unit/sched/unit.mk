@@ -52,7 +52,7 @@ sched_aged_turnaround_TOP   := tb_epm_sched
 sched_aged_turnaround_SRCS  := $(sched_SRCS)
 sched_aged_turnaround_FLAGS := $(sched_FLAGS)
 sched_aged_turnaround_ARGS  := +aged_turnaround
-# Known failure: an aged read waits as long as non-aged writes to the other bank groups of its rank renew tWTR, and an aged write likewise behind reads at tCCD_S
+# Known failure: an aged read waits as long as non-aged writes to the other bank groups of its rank renew tWTR
 sched_aged_turnaround_XFAIL := 1
 
 # Page timer PRE after a lone RD or WR when tRAS, tRTP or tWR outlast T + 5
