@@ -1094,14 +1094,27 @@ every request aged when it enters. An aged request that misses the open row of
 its bank claims the bank from the next core cycle on, until no aged request
 misses the row. Column commands to a claimed bank stop for bandwidth-class reads
 that are not aged and, while no drain runs, for writes that are not aged. A
-request that becomes aged while its bank is claimed, and hits the open row at
-that time, issues no column command to the bank and does not activate that row
-again until the claim ends or another row of the bank opens, even if it entered
-its queue before the claiming request. The claiming request precharges the row
-once no latency-class read, and no other aged request that may still issue to
-the bank, hits it. A write held by an older access to its line never holds the
-row. Only latency-class reads, refresh, firmware commands and requests that
-became aged earlier go ahead of an aged request.
+bandwidth-class request that becomes aged while its bank is claimed, and hits the
+open row at that time, issues no column command to the bank and does not activate
+that row again until the claim ends or another row of the bank opens, even if it
+entered its queue before the claiming request. A latency-class read is never held
+by a claim of an aged request. The claiming request precharges the row once no
+latency-class read, and no other aged request that may still issue to the bank,
+hits it. A write held by an older access to its line never holds the row.
+
+While an aged write that is not held by an older access to its line hits the open
+row of its bank, no bandwidth-class read of the subchannel that is not aged issues
+its RD. Without this hold a steady stream of reads would renew tRTW ahead of the
+write for as long as it lasts.
+
+Among the aged requests of one queue whose next command the bank and its timings
+allow, the one that entered the queue first goes first. While the age caps are not
+changed, this is also the one that became aged first. When the read queue and the write queue both offer an aged request whose
+next command the bank and its timings allow, a RD and a WR take turns, and an ACT
+or PRE for an aged read and one for an aged write take turns separately. Only
+latency-class reads, refresh, firmware commands, aged requests of its own queue
+that entered it earlier, and aged requests of the other queue in turn go ahead of
+an aged request.
 
 An aged request is served within a bound when, while it waits, no latency-class
 read to its DRAM rank is queued, no write drain runs, refresh is not enabled, the
@@ -1112,9 +1125,11 @@ own kind (all reads or all writes). Its RD or WR then issues at most
   ``T_AGE = ceil((max(tRAS, tRTP, CWL + 8 + tWR) + tRP + tRCD + tFAW) / 4) + 24``
 
 is 81 cycles at the reset timings, and ``A`` is the number of requests of the
-subchannel that became aged before it and were still queued at that time. When
-it is the only aged request, ``A`` is 0 and the bound is ``T_AGE``. No bound is
-given for other cases.
+subchannel that became aged before it or in the same cycle and were still queued
+at that time. Several requests become aged in one cycle when an age cap is
+lowered, and each of them counts the others in its ``A``. When it is the only
+aged request, ``A`` is 0 and the bound is ``T_AGE``. No bound is given for other
+cases.
 
 A row is closed in one of three ways:
 
@@ -1164,5 +1179,7 @@ Other commands leave ``T`` unchanged. A PRE issued more than ``T`` cycles after
 the bank's last ACT, RD or WR counts as a timer precharge, whatever its source.
 After any other close (a PRE within ``T``, a PREab or a PREsb) the next ACT does
 not grow ``T``. The page timer's PRE issues ``T + 5`` core cycles after the
-bank's last ACT, RD or WR when the subchannel issues no other command in that
-cycle. Otherwise it can issue in a later cycle.
+bank's last ACT, RD or WR, or in the first later cycle in which tRAS, tRTP and
+the write recovery (``CWL + 8 + tWR`` after a WR) allow a PRE to the bank, when
+the subchannel issues no other command in that cycle. Otherwise it can issue in a
+later cycle.
