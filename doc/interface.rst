@@ -636,7 +636,8 @@ arrives in the cycle a refresh issues waits for that refresh. Refreshes issued b
 firmware earn no credit.
 
 The firmware command queue of each subchannel holds up to 16 commands (MRW, MPC,
-PREab, REFab and a timed wait) and runs them in order. While it is not empty, and
+PREab, REFab and a timed wait) and runs them in order. A command leaves the queue
+when it starts, so a running command holds no place. While it is not empty, and
 while its last command runs, no new host command is started on that subchannel,
 although page-close precharges and refreshes continue. MRW, MPC and REFab wait for
 an idle rank and close its open banks with a PREab first. A wait of ``n`` cycles
