@@ -833,8 +833,11 @@ response entering the port's response FIFO. Bin ``b`` counts latencies in
 In the direct build lane ``l`` holds only host ``l``, and the other host blocks of
 the lane read zero. Lanes past the last one of the build are unmapped. After a core
 reset or a write to ``HIST_CLEAR`` the bins are zeroed two per cycle (8 cycles in
-the direct build, 128 in the switched build), and samples that arrive meanwhile
-may be lost.
+the direct build, 128 in the switched build). From then on every bin counts only
+samples that arrive after the cycle of the write. Samples that arrive in the 8 or
+128 cycles after it may be lost, and every later sample is counted. An APB read of
+a lane's histogram holds that lane's samples for one cycle in a queue of four, and
+a sample that finds the queue full is lost.
 
 10 Clocks and Resets
 ====================

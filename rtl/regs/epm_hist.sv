@@ -91,6 +91,7 @@ module epm_hist
   end
 
   // ---- Read-modify-write ----
+  logic                   sample_read;
   logic                   rd_en;
   logic [     ADDR_W-1:0] rd_addr;
   logic                   rd_half_r;
@@ -108,8 +109,11 @@ module epm_hist
   logic [LINE_ADDR_W-1:0] wr_addr;
   logic [     LINE_W-1:0] wr_data;
 
-  assign queue_pop   = !queue_empty && !i_apb_read && !clearing_r;
-  assign rd_en       = i_apb_read || queue_pop;
+  // The queue is emptied during the clear walk, which is longer than the
+  // queue, so that no sample from before the clear is counted after it.
+  assign queue_pop   = !queue_empty && (clearing_r || !i_apb_read);
+  assign sample_read = queue_pop && !clearing_r;
+  assign rd_en       = i_apb_read || sample_read;
   assign rd_addr     = i_apb_read ? i_apb_addr : queue_addr;
 
   // Forward the line written last cycle, which the RAM read missed
@@ -148,7 +152,7 @@ module epm_hist
       if (rd_en) begin
         rd_half_r <= rd_addr[0];
       end
-      update_r      <= queue_pop;
+      update_r      <= sample_read;
       update_addr_r <= queue_addr[ADDR_W-1:1];
       update_half_r <= queue_addr[0];
       last_wr_r     <= wr_en;
@@ -175,8 +179,12 @@ module epm_hist
 
   // ---- Assertions ----
 `ifndef SYNTHESIS
+  if (LINES < SAMPLE_DEPTH) begin : g_walk_too_short
+    $error("epm_hist: clear walk shorter than the sample queue");
+  end
+
   a_no_update_while_clearing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) clearing_r |-> !queue_pop)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) clearing_r |-> !sample_read)
   else $error("epm_hist: sample update during the clear walk");
 
   a_queue_count :

@@ -64,6 +64,7 @@ module tb_epm_regs;
   logic               [     NLANES-1:0]      lane_ready;
 
   int                                        ext_pulses = 0;
+  int                                        cycle = 0;
   epm_rng                                    rng = new(32'd4711);
 
   epm_regs #(
@@ -117,6 +118,105 @@ module tb_epm_regs;
 
   int clear_pulses = 0;
   always @(posedge clk) if (count_clear == '1) clear_pulses++;
+
+  always @(posedge clk) cycle++;
+
+  // ---- Histogram stream ----
+  // Drives one sample a cycle on lane 0 to bin 2 or 3 of one host, two bins
+  // of one RAM line, and records the edge at which each is taken. Samples are
+  // driven 2 time units after the edge, when the clear's edge is known.
+  localparam int HIST_SHIFT = 2;
+  localparam int STREAM_HOST = SWITCHED ? 3 : 0;
+  localparam int MAX_EDGE = 32'h7FFF_FFFF;
+
+  bit stream_on = 1'b0;
+  bit stream_split = 1'b0;
+  int stream_clear_edge = MAX_EDGE;
+  int stream_bin[$];
+  int stream_edge[$];
+
+  task automatic run_stream();
+    int bin;
+    while (stream_on) begin
+      @(posedge clk);
+      #2;
+      if (stream_split) begin
+        bin = (cycle + 1 > stream_clear_edge) ? 2 : 3;
+      end else begin
+        bin = 2 + int'(rng.below(2));
+      end
+      lat[0] = '{valid: 1'b1, host: 4'(STREAM_HOST), cycles: 16'(bin << HIST_SHIFT)};
+      stream_bin.push_back(bin);
+      stream_edge.push_back(cycle + 1);
+    end
+    @(posedge clk);
+    #2;
+    lat[0] = '0;
+  endtask
+
+  // Clears the histograms under the stream and checks every bin of the host.
+  // Each of bins 2 and 3 must hold at least its samples taken after the walk
+  // and at most those taken after the clear's edge. The other bins hold zero.
+  task automatic hist_clear_under_stream(input bit split);
+    int          walk;
+    int          clear_edge;
+    int          lower      [16];
+    int          upper      [16];
+    logic [31:0] data;
+    logic [15:0] host_base;
+
+    walk      = SWITCHED ? 128 : 8;
+    host_base = 16'h4000 + 16'(16'h40 * STREAM_HOST);
+    stream_bin.delete();
+    stream_edge.delete();
+    stream_split      = split;
+    stream_clear_edge = MAX_EDGE;
+    stream_on         = 1'b1;
+    fork
+      run_stream();
+    join_none
+
+    // Pre-clear counts, and two reads of the lane that leave samples queued
+    repeat (150) @(posedge clk);
+    rd(host_base, data);
+    rd(host_base + 16'd4, data);
+    wr(16'h0704, 32'h1);
+    #1;
+    clear_edge        = cycle;
+    stream_clear_edge = clear_edge;
+    repeat (walk + 150) @(posedge clk);
+    stream_on = 1'b0;
+    repeat (12) @(posedge clk);
+
+    foreach (lower[b]) begin
+      lower[b] = 0;
+      upper[b] = 0;
+    end
+    foreach (stream_bin[i]) begin
+      if (stream_edge[i] > clear_edge) begin
+        upper[stream_bin[i]]++;
+      end
+      if (stream_edge[i] > clear_edge + walk) begin
+        lower[stream_bin[i]]++;
+      end
+    end
+    check(upper[2] > 0 && lower[2] > 0, "histogram stream sent no bin 2 sample after the clear");
+    if (!split) begin
+      check(lower[3] > 0, "histogram stream sent no bin 3 sample after the clear");
+    end
+
+    for (int b = 0; b < 16; b++) begin
+      rd(host_base + 16'(4 * b), data);
+      check(int'(data) >= lower[b] && int'(data) <= upper[b], $sformatf(
+            "histogram bin %0d after a clear under traffic (split %0d) read %0d, expected %0d to %0d",
+            b,
+            split,
+            data,
+            lower[b],
+            upper[b]
+            ));
+    end
+  endtask
 
   // ---- Watchdog ----
   initial watchdog("tb_epm_regs", WATCHDOG_TIME);
@@ -410,6 +510,11 @@ module tb_epm_regs;
       expect_rd(16'h4000 + (SWITCHED ? 16'h40 * 3 : 16'h0) + 16'(4 * bin), expected, $sformatf(
                 "histogram bin %0d", bin));
     end
+
+    // ---- Histogram clear under traffic ----
+    wr(16'h0700, 32'(HIST_SHIFT));
+    hist_clear_under_stream(1'b0);
+    hist_clear_under_stream(1'b1);
 
     // ---- Temperature ----
     temp_in <= 2'b10;
