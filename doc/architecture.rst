@@ -146,6 +146,63 @@ whichever demand raised it. A demand that finds every walk busy waits in the
 engine until a walk is free or the next demand arrives, and in the second case
 it comes back on the next turn of its park.
 
+3.1 Host Port Credits
+---------------------
+
+The core side of each port keeps two counters per host and class for request
+credits and one counter per host for response credits. The request counters are
+the credits in use, which stand for messages popped from the request crossing and
+not yet freed, and the credits to return, which wait for a slot in the credit
+return crossing. The sum of the two never exceeds the class's allocation, because
+the remainder is held by the host or sits in a crossing. Every counter adds its
+uses and returns of a cycle in one step.
+
+A message popped in core cycle ``n`` is counted in use from cycle ``n + 1``. A
+message with no room in its counter is dropped as a protocol error and takes no
+credit. A credit freed by admission in cycle ``n`` is pushed into the return
+crossing from cycle ``n + 1``. A credit freed by an error response taken in cycle
+``n`` is counted in cycle ``n + 1`` and pushed from cycle ``n + 2``, to keep the
+response pick out of the counter update. The host sees the credit one host cycle
+after the crossing delivers it.
+
+A response credit granted by the host is added in the core cycle in which it
+leaves the grant crossing and can be used by the response pick in the next core
+cycle. A response taken in cycle ``n`` is subtracted from the count seen in cycle
+``n + 1``. Each lane's view of a count is registered one cycle ahead, so that no
+counter arithmetic sits behind the pick.
+
+In the switched build both lanes draw on the same counters. The lanes take turns
+as primary lane every core cycle, and the view of each lane is registered with the
+role it has in the next cycle. The primary lane may use a counter that holds one
+credit, and the other lane only one that holds two or more. A host with exactly one
+response credit is therefore served on one lane only in a cycle, and a single
+credit to return is pushed on one lane only. A request counter checks the two
+lanes in order, so lane 1 sees the use of lane 0 in the same cycle.
+
+The following table gives what the port flush clears. The flush starts when any
+crossing of the port is not ready, as after a reset of either side, or when
+``CTRL.ENABLE`` is 0, and ``o_port_ready`` is low while it lasts.
+
+.. table:: Credit state at a port flush
+
+   =========================  ==========================================================
+   State                      At the flush
+   =========================  ==========================================================
+   Credits in use             cleared
+   Credits to return          cleared, and set to the allocation in the flush's last
+                              cycle, when the allocation registers are read
+   Response credits           cleared
+   Error response count       an error response taken in the cycle before the flush
+                              is not counted
+   Credit events              events of the port are ignored while the flush lasts
+   =========================  ==========================================================
+
+In the switched build hosts at or past ``HOSTS`` get no credits to return at the
+open. The credit counters assert that credits in use and to return never exceed
+the allocation, that no more credits are returned in a cycle than are waiting,
+that the lane views and the responses taken in a cycle never exceed a host's
+response credits, and that no counter wraps.
+
 4 Tracker and Hazards
 =====================
 

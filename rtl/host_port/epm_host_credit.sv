@@ -358,6 +358,49 @@ module epm_host_credit
 
   end
 
+  // ---- Credit conservation ----
+  // A request credit is in use, waiting to be returned, held by the host or
+  // in a crossing, so the two counts seen here never exceed the allocation.
+  // A wrap of either count also lands far above the allocation.
+  logic [ KEYS-1:0][LANES-1:0] sva_returned;
+  logic [HOSTS-1:0][LANES-1:0] sva_rsp_view;
+
+  for (genvar k = 0; k < KEYS; k++) begin : g_conserve_checks
+    for (genvar l = 0; l < LANES; l++) begin : g_lane
+      assign sva_returned[k][l] = o_return_push[l] && return_grant[l][k];
+    end
+
+    a_credit_conservation :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      ({1'b0, in_use_r[k]} + {1'b0, pending_r[k]}) <= (COUNT_W + 1)'(limit_r[k]))
+    else $error("epm_host_credit: credits in use and to return exceed the allocation");
+
+    a_return_within_pending :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) $countones(
+        sva_returned[k]
+    ) <= int'(pending_r[k]))
+    else $error("epm_host_credit: more credits returned in a cycle than were pending");
+  end
+
+  // Both lanes draw on one response count per host. The views offered to the
+  // lanes and the responses taken in a cycle never exceed that count.
+  for (genvar h = 0; h < HOSTS; h++) begin : g_rsp_conserve_checks
+    for (genvar l = 0; l < LANES; l++) begin : g_lane
+      assign sva_rsp_view[h][l] = rsp_ok_r[l][h];
+    end
+
+    a_rsp_views_within_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+        sva_rsp_view[h]
+    ) <= int'(rsp_credit_r[h]))
+    else $error("epm_host_credit: lanes offered more responses than the host has credits");
+
+    a_rsp_take_within_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      int'(taken[h]) <= int'(rsp_credit_r[h]))
+    else $error("epm_host_credit: response sent to a host at zero response credits");
+  end
+
   for (genvar k = 0; k < 2; k++) begin : g_evt_checks
     a_direct_host :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || SWITCHED)
