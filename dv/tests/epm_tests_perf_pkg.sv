@@ -601,10 +601,12 @@ package epm_tests_perf_pkg;
       env.wait_cycles(2000);
 
       // Idle figure: worst request-to-response time of latency-class reads
-      // to closed banks with no refresh ahead of their data
+      // to closed banks with no refresh ahead of their data. Rounds go on
+      // past 12 only until 8 samples are found, because the temperature flag
+      // puts a refresh ahead of about one read in three.
       idle         = 0.0;
       idle_samples = 0;
-      for (int round = 0; round < 12; round++) begin
+      for (int round = 0; round < 32 && (round < 12 || idle_samples < 8); round++) begin
         idle_read(lat_host, CLASS_LAT, closed_bank_line(0, round), found, front, back, total,
                   refresh, writes);
         if (found && refresh == 0) begin
