@@ -165,12 +165,12 @@ tests are top-level tests of the direct build.
    R3-4   A row-hit read stream to one bank. The       Bandwidth   The claim is removed from this document.     ``direct_corner_history_row_hit``
           change assumes every same-bank constraint                The design issues row-hit RDs to one bank
           exceeds 16 DRAM clocks, but RD to RD of one              12 clocks apart, so its column picks do not
-          bank is bounded by tCCD_L (12 clocks) and RD             mask their bank
-          to WR by tRTW (14). If a column pick masks
-          its bank for the four history cycles, the
-          stream issues one RD per 16 clocks instead
-          of 12. The 64 lines of a row sit in one
-          bank, so a sequential stream loses a
+          bank is bounded by tCCD_L (12 clocks) and                mask their bank
+          RD to WR by tRTW (14). If a column pick
+          masks its bank for the four history cycles,
+          the stream issues one RD per 16 clocks
+          instead of 12. The 64 lines of a row sit in
+          one bank, so a sequential stream loses a
           quarter of its rate
    R3-5   tRRD_S 8 and tFAW 40 (both programmable).    Protocol    Documented. tFAW is not taken from the       ``direct_corner_history_faw``, ``sched``
           ACTs to five banks of one rank are picked                history. The final stage keeps the           (stretched-timing and history-edge
@@ -229,4 +229,107 @@ the test that covers it.
           auto-precharge because no other queued                   ``PAGE_MIN`` and no queued request misses    ``direct_page_adaptive_floor``,
           request hits the row, so a serial row-hit                it, and the timeout grows on hits and on     ``direct_page_closed``,
           stream never finds its row open                          an ACT that reopens the last closed row      ``direct_corner_page_close``
+   R4-4   Two banks' page timers fall due within four  Spec        Fixed. The close pick leaves out banks with  ``sched`` (lone reads to two banks),
+          cycles. The first bank is offered again two  deviation   a command in the last three cycles and the   ``direct_page_fixed_late``
+          and four cycles after its timer PRE, which               banks of every final-stage candidate
+          the pick history blocks, and each offer
+          takes the cycle's timer slot, so the second
+          bank's PRE slips to T + 6
+   R4-5   Pre-layout timing of the extent manager      Timing      Fixed. The demand is registered at the       ``decode_extent`` (one-cycle demands and
+          failed on the path from the demand input to              clear engine's input, and a demand whose     demands raised as their region completes).
+          the clear engine's next region                           region completes as it is registered is      Not synthesized again
+                                                                   answered by that completion's done event
+   R4-6   Same-bank refresh with the temperature flag  Spec gap    None yet. The specification sets no least    ``formal_refresh_short`` (known failure)
+          set at a T_REFI of 256 DRAM clocks: two                  T_REFI for its owed limit
+          rounds of four REFsb do not fit the window,
+          so a rank owes more than ``POSTPONE_MAX``
+   =====  ===========================================  ==========  ===========================================  ==========================================
+
+5 Review of the Later Changes
+=============================
+
+Four changes made after the plan were reviewed by a reviewer who had no part in
+them and got only the requirements, the specification and the microarchitecture:
+allocation of tracker entries one cycle after admission stage B, the page policy
+with a learned timeout and the order of aged requests, the group walk and four
+demand walks of the background clear, and the host port's credit counters with
+the histogram's two bins per RAM line. The credit counters were reviewed only in
+part, because the documents did not describe them at the time. Each finding was
+then checked against the design by a directed test that drives its case.
+
+.. table:: Findings of the review of the later changes
+
+   =====  ===========================================  ==========  ===========================================  ==========================================
+   ID     Failing case                                 Severity    Outcome                                      Covered by
+   =====  ===========================================  ==========  ===========================================  ==========================================
+   R5-1   A write allocated in the cycle in which its  Hang        No fault. The allocation compare counts a    ``tracker`` (RD one cycle before, in, and
+          older same-line read issues its RD. If the               RD of its own cycle as issued, and the bit   one and two cycles after the allocation),
+          new entry misses the clear of the issue and              clears on that RD                            ``make model`` (``tracker`` with the
+          the bit is not cleared on the read's free,                                                            request register), ``make formal``
+          the write never issues                                                                                (tracker cover task)
+   R5-2   A scrub write-back in stage B one cycle      Data        No fault. The drop is decided in stage B     ``tracker`` (write-backs one to three
+          after a host write to its line, with the     corruption  from a watch that the write sets in its own  cycles after the write, 50 rejects then 64
+          cancel set only at the write's allocation,               stage B, and a request rejected in stage B   admissions), ``make model``
+          and rejects in stage B that leak free                    takes no entry. The interface
+          entries                                                  specification, sections 4, 5.6 and 12.4,
+                                                                   now names stage B as the admission cycle
+   R5-3   A latency-class read ages while an aged      Spec gap    No fault. The claim hold applies to          ``sched_aged_lat_hit``
+          bandwidth-class miss claims its bank and                 bandwidth-class requests only, and the
+          hits the open row. If the claim hold                     interface specification, section 12.4, now
+          applied to it, neither request would issue               says so
+   R5-4   An aged read on one bank group while non-    Bound       Write case fixed. An aged write that hits    ``sched_aged_turnaround`` (known failure
+          aged writes to the other bank groups of its  missed      its row holds non-aged bandwidth-class       for the read case)
+          rank keep renewing tWTR, and the mirror                  reads of the subchannel, and aged row picks
+          case of an aged write behind row-hit reads               are exempt from the mask that lined up with
+          at tCCD_S                                                the RD slots. Read case not fixed, because
+                                                                   holding the writes cost the latency-class
+                                                                   bound in ``sched_latency_same_bank``.
+                                                                   Listed in the README's known issues
+   R5-5   The rank table and the text of section 12.4  Spec gap    Fixed in the specification. Within a queue   None. The tie case was read from the
+          disagree on the order of aged reads and                  the first in among the ready requests goes,  design, not run
+          aged writes, and requests that age in the                the two queues take turns, and same-cycle
+          same cycle are not counted                               ties count in A
+   R5-6   A lone WR at T = 17 leaves the page timer's  Spec gap    Fixed in the specification. The timer's PRE  ``sched_page_recovery``
+          PRE at T + 5, which tWR forbids                          issues at T + 5 or in the first later cycle
+                                                                   that tRAS, tRTP and tWR allow
+   R5-7   A demand for a region raised around the      Data        No fault. A demand is checked against the    ``decode_clear_race``
+          admission of its last zero write with four   corruption  maps and walks of the cycle it is resolved
+          walks busy, and a duplicate demand for a                 in, and a walk keeps its region until its
+          region a walk holds                                      last write is admitted. Rule stated in the
+                                                                   microarchitecture, section 3
+   R5-8   A write parked around its region's done      Hang        No fault. A demand for a cleared region is   ``decode_clear_race``
+          event waits until the whole extent is                    answered with a done event, so the late
+          cleared                                                  park is released (at most 5 cycles seen,
+                                                                   limit 16)
+   R5-9   Demands for regions before, at and after     Spec gap    No fault in the design, which keeps the      ``decode_clear_race`` (all 64 positions of
+          the group walk's position within a pass                  restart line per region. The interface       a pass)
+          need different restart lines                             specification, section 3.3, now states it
+   R5-10  A histogram sample read before the clear's   Minor       The first case cannot occur, because the     ``regs_direct``, ``regs_switched`` (clear
+          write of its line and written after it                   update in flight is dropped and no sample    under a sample stream)
+          restores the counts of both bins, and                    is read during the clear walk. The second
+          samples queued before ``HIST_CLEAR`` are                 was real and is fixed by emptying the
+          counted after it                                         sample queue during the walk. Section 9.6
+                                                                   of the interface specification states what
+                                                                   a bin holds after the clear
+   R5-11  The host port's shortened credit counters    Spec gap    No fault found. The counters are described   ``host_port_direct``,
+          are not described and carry no conservation              in the microarchitecture, section 3.1, and   ``host_port_switched``,
+          check                                                    the credit module asserts that credits in    ``direct_credits_all``,
+                                                                   use plus credits owed never exceed the       ``switched_credits_all``
+                                                                   limit, and that no response leaves at zero
+                                                                   response credits
+   R5-12  A demand between the group walk's hand-off   Data        No fault. A region that the group walk has   ``decode_clear_race`` (admission delayed
+          of a region's last zero write and its        corruption  passed and dropped from its mask starts no   12 cycles)
+          admission starts a second clear of the                   walk
+          region
+   R5-13  Background zero writes fill the in-order     Hang        Fixed. While a demand walk holds a region    ``decode_clear_race`` (the flag),
+          clear queue at the idle-capacity rank with               the clear engine raises a flag, and the QoS  ``direct_clear_demand_starved``
+          MIN_RATE 0 while host reads saturate the                 unit admits its whole clear queue at the
+          subchannel, so a demand walk's writes                    demand rank
+          cannot be sent and the parked write waits
+          as long as the reads last
+   R5-14  The tracker model and the tracker proof's    Minor       The tracker model has the request register   ``make model`` (``tracker``), ``make
+          cover run predate the allocation register,               and was rerun, and the tracker proof has a   formal`` (tracker cover task)
+          and the extent model leaves out the demand               cover task. The extent models were not
+          register, several lines per region and zero              extended, and the protocol models document,
+          writes in flight                                         section 2.4, lists what they leave out
    =====  ===========================================  ==========  ===========================================  ==========================================

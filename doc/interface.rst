@@ -126,9 +126,9 @@ status, and the message goes no further.
    2     Latency class from a host whose ``LAT_ENABLE`` is 0      MALFORMED
    3     Host ID not below ``HOST_COUNT`` (switched build)        MALFORMED
    4     Tag already in flight for that host                      MALFORMED
-   5     Host address outside every valid range of the host      ACCESS
+   5     Host address outside every valid range of the host       ACCESS
    6     Extent index past 511                                    ACCESS
-   7     Extent not Active or Clearing with the host as owner    ACCESS
+   7     Extent not Active or Clearing with the host as owner     ACCESS
    ====  =======================================================  ===========
 
 Step 7 is applied twice, once at decode and once again at admission. A request
@@ -666,53 +666,53 @@ those of DDR5-4800B with 16 Gb x4 devices in same-bank refresh mode.
 
 .. table:: Global and timing registers
 
-   =======  ==============  ===========  ======  ========  ===========================================
-   Address  Register        Field        Bits    Reset     Access, meaning
-   =======  ==============  ===========  ======  ========  ===========================================
-   0x0000   ID              ID           31:0    45504D01  RO, block identifier
-   0x0004   CTRL            ENABLE       0       0         RW, core enabled, ports may become ready
-   0x0008   STATUS          ENABLED      0       0         RO, copy of CTRL.ENABLE
-   \                        LANE_READY   7:4     0         RO, lane not flushing
-   \                        FWQ_IDLE     11:8    F         RO, firmware queue idle, per subchannel
-   \                        CLEARING     15:12   0         RO, clear slot busy, per slot
-   0x000C   COMMIT          COMMIT       0       0         WO, write 1 to apply every shadow register
-   0x0010   HOSTS           HOST_COUNT   4:0     16 / 4    RW switched, RO direct (reads 4)
-   0x0100   TIM0            T_RCD        7:0     39        RW
-   \                        T_RP         15:8    39        RW
-   \                        T_RAS        23:16   77        RW
-   \                        T_RC         31:24   116       RW
-   0x0104   TIM1            T_RRD_S      7:0     8         RW
-   \                        T_RRD_L      15:8    12        RW
-   \                        T_FAW        23:16   32        RW
-   \                        T_RTP        31:24   18        RW
-   0x0108   TIM2            T_CCD_S      7:0     8         RW
-   \                        T_CCD_L      15:8    12        RW
-   \                        T_CCD_L_WR   23:16   48        RW
-   \                        T_WR         31:24   72        RW
-   0x010C   TIM3            T_WTR_S      7:0     6         RW
-   \                        T_WTR_L      15:8    24        RW
-   \                        T_RTW        23:16   14        RW
-   \                        T_RTRS       31:24   2         RW
-   0x0110   TIM4            CL           7:0     40        RW
-   \                        CWL          15:8    38        RW
-   \                        T_REFSBRD    23:16   72        RW
-   0x0114   TIM5            T_RFC        11:0    708       RW
-   \                        T_RFCSB      27:16   312       RW
-   0x0118   PHYLAT          RD_LAT       7:0     40        RW, RD to first read beat at the interface
-   \                        WR_LAT       15:8    38        RW, WR to first write beat at the interface
-   0x011C   REFCTL          T_REFI       15:0    4680      RW
-   \                        POSTPONE_MAX 19:16   4         RW
-   \                        SAME_BANK    24      1         RW
-   \                        REF_ENABLE   25      1         RW
-   0x0120   SCHED0          WR_HIGH      5:0     24        RW, write drain starts at this many writes
-   \                        WR_LOW       13:8    8         RW, write drain stops at this many writes
-   0x0124   SCHED1          RD_AGE_CAP   11:0    256       RW, cycles
-   \                        WR_AGE_CAP   27:16   1024      RW, cycles
-   0x0128   PAGE            PAGE_MIN     7:0     8         RW, cycles
-   \                        PAGE_MAX     15:8    64        RW, cycles
-   \                        ADAPTIVE     16      1         RW
-   0x012C   TEMP            HOT          1:0     0         RO, synchronized ``i_temp_hot``
-   =======  ==============  ===========  ======  ========  ===========================================
+   =======  ==============  ============  ======  ========  ===========================================
+   Address  Register        Field         Bits    Reset     Access, meaning
+   =======  ==============  ============  ======  ========  ===========================================
+   0x0000   ID              ID            31:0    45504D01  RO, block identifier
+   0x0004   CTRL            ENABLE        0       0         RW, core enabled, ports may become ready
+   0x0008   STATUS          ENABLED       0       0         RO, copy of CTRL.ENABLE
+   \                        LANE_READY    7:4     0         RO, lane not flushing
+   \                        FWQ_IDLE      11:8    F         RO, firmware queue idle, per subchannel
+   \                        CLEARING      15:12   0         RO, clear slot busy, per slot
+   0x000C   COMMIT          COMMIT        0       0         WO, write 1 to apply every shadow register
+   0x0010   HOSTS           HOST_COUNT    4:0     16 / 4    RW switched, RO direct (reads 4)
+   0x0100   TIM0            T_RCD         7:0     39        RW
+   \                        T_RP          15:8    39        RW
+   \                        T_RAS         23:16   77        RW
+   \                        T_RC          31:24   116       RW
+   0x0104   TIM1            T_RRD_S       7:0     8         RW
+   \                        T_RRD_L       15:8    12        RW
+   \                        T_FAW         23:16   32        RW
+   \                        T_RTP         31:24   18        RW
+   0x0108   TIM2            T_CCD_S       7:0     8         RW
+   \                        T_CCD_L       15:8    12        RW
+   \                        T_CCD_L_WR    23:16   48        RW
+   \                        T_WR          31:24   72        RW
+   0x010C   TIM3            T_WTR_S       7:0     6         RW
+   \                        T_WTR_L       15:8    24        RW
+   \                        T_RTW         23:16   14        RW
+   \                        T_RTRS        31:24   2         RW
+   0x0110   TIM4            CL            7:0     40        RW
+   \                        CWL           15:8    38        RW
+   \                        T_REFSBRD     23:16   72        RW
+   0x0114   TIM5            T_RFC         11:0    708       RW
+   \                        T_RFCSB       27:16   312       RW
+   0x0118   PHYLAT          RD_LAT        7:0     40        RW, RD to first read beat at the interface
+   \                        WR_LAT        15:8    38        RW, WR to first write beat at the interface
+   0x011C   REFCTL          T_REFI        15:0    4680      RW
+   \                        POSTPONE_MAX  19:16   4         RW
+   \                        SAME_BANK     24      1         RW
+   \                        REF_ENABLE    25      1         RW
+   0x0120   SCHED0          WR_HIGH       5:0     24        RW, write drain starts at this many writes
+   \                        WR_LOW        13:8    8         RW, write drain stops at this many writes
+   0x0124   SCHED1          RD_AGE_CAP    11:0    256       RW, cycles
+   \                        WR_AGE_CAP    27:16   1024      RW, cycles
+   0x0128   PAGE            PAGE_MIN      7:0     8         RW, cycles
+   \                        PAGE_MAX      15:8    64        RW, cycles
+   \                        ADAPTIVE      16      1         RW
+   0x012C   TEMP            HOT           1:0     0         RO, synchronized ``i_temp_hot``
+   =======  ==============  ============  ======  ========  ===========================================
 
 Timing registers must be written while ``CTRL.ENABLE`` is 0.
 
