@@ -255,7 +255,8 @@ with a learned timeout and the order of aged requests, the group walk and four
 demand walks of the background clear, and the host port's credit counters with
 the histogram's two bins per RAM line. The credit counters were reviewed only in
 part, because the documents did not describe them at the time. Each finding was
-then checked against the design by a directed test that drives its case.
+then checked against the design, by a directed test that drives its case where
+the table names one.
 
 .. table:: Findings of the review of the later changes
 
