@@ -17,7 +17,7 @@ switched_latency_XFAIL := 1
 TOP_TESTS += direct_bandwidth
 direct_bandwidth_BUILD := direct
 direct_bandwidth_ARGS  := +test=bandwidth +bw_window=24000 +verilator+seed+8808 $(TOP_RUN)
-# Known failure: reads reach 75.9% of peak over 24,000 cycles, under the specification's 80%
+# Known failure: reads reach 76.3% of peak over 24,000 cycles, under the specification's 80%
 direct_bandwidth_XFAIL := 1
 
 TOP_TESTS += direct_bandwidth_mixed
@@ -46,7 +46,7 @@ switched_lat_load_same_bank_ARGS  := +test=lat_load +verilator+seed+6201 $(TOP_R
 TOP_TESTS += switched_lat_load_all_bank
 switched_lat_load_all_bank_BUILD := switched
 switched_lat_load_all_bank_ARGS  := +test=lat_load +lat_refresh=all +verilator+seed+6202 $(TOP_RUN)
-# Known failure: 99.9th percentile 82.8 cycles over an idle of 146.4, over the specification's 80
+# Known failure: 99.9th percentile 175.2 cycles over idle, over the specification's 80, because tRFC alone is 177 cycles
 switched_lat_load_all_bank_XFAIL := 1
 
 # ---- Background clear ----
