@@ -155,8 +155,7 @@ Other results of the last run of `.ci/run` (8 cores, 43 minutes, 261 CPU-minutes
 a fresh clone with an empty HOME) are below. Elaboration and the proofs ran beside the
 tests. That run was made on the tree before the last four commits, which mark
 `switched_latency` and `switched_scrub_collide` as known failures, waive mutant M19,
-and change comments and documents only. A second run on the final tree was started
-and is reported below only if it finished.
+and change comments and documents only. The run was not repeated on the final tree.
 
 | Check | Result |
 |---|---|
