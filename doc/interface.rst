@@ -192,24 +192,33 @@ is ``{extent[8:0], A[27:6]}``.
 ----------------------
 
 The device byte address ``D`` has 37 bits and is mapped onto the DRAM as shown
-below. Consecutive 64-byte lines of a 256-byte granule stay in one row of one
-subchannel, and granules are interleaved across the four subchannels. Bank group
-and bank are hashed with low row bits.
+below. The four 64-byte lines of a 256-byte granule stay in one row of one
+subchannel, and granules are interleaved across the four subchannels. The bank
+group sits directly above the subchannel, so consecutive granules of one
+subchannel rotate over its eight bank groups. The column high bits, the bank and
+the rank are placed above the bank group. Bank group and bank are hashed with
+low row bits.
 
 .. table:: Device address fields
 
    ===================  ==================================================
    DRAM field           Device byte address bits
    ===================  ==================================================
+   Column (burst)       ``{D[16:13], D[7:6]}``
    Subchannel           ``D[9:8]``
-   Column (burst)       ``{D[13:10], D[7:6]}``
-   Bank                 ``D[15:14] ^ D[21:20]``
-   Bank group           ``D[18:16] ^ D[24:22]``
+   Bank group           ``D[12:10] ^ D[24:22]``
+   Bank                 ``D[18:17] ^ D[21:20]``
    Rank                 ``D[19]``
    Row                  ``D[36:20]`` (17 bits)
    Extent               ``D[36:28]``
    Clear region         ``D[27:16]`` (64 KB, 4,096 per extent)
    ===================  ==================================================
+
+The hash uses the row bits ``D[24:20]``, which lie inside the extent, so every
+extent covers whole rows and the map is a bijection from device lines onto the
+DRAM. The inverse is found by undoing the two XORs with the row bits of the
+command. A 64 KB clear region holds one row in one bank of every bank group of
+every subchannel, and half of that row (32 bursts).
 
 3.3 Extent States
 -----------------
@@ -221,45 +230,59 @@ controller. Firmware changes extent state with the commands of section 6.
 
 A Clearing extent belongs to its new owner and is usable at once. Its 64 KB
 regions are zeroed by a background clear, a demanded region first. The
-background clear takes the regions in aligned groups of eight, in ascending
-group order, and zeroes the regions of a group together, because each region
-holds one bank group of every subchannel. Each pass over a group writes eight
-lines of every region that is left, in ascending region order. A whole extent
-takes 4,194,304 zero writes, about 7 ms at the full rate of one a cycle. A read
-of a region the clear has not passed returns zeros. A write to such a region
-waits until that region has been cleared, which the clear engine does next at
-demand priority. Up to four demanded regions are cleared together, taking
-turns one zero write at a time, and a demanded region that the background
-clear has started is finished from the line it had reached. Section 4 gives the
-order of the requests that follow it. When every region has been cleared the
-extent becomes Active and clean.
+background clear takes the regions of a Clearing extent one at a time in
+ascending order and sends the 1,024 zero writes of a region in the order of the
+table below before it starts the next one. Regions that have been cleared or
+are being cleared on demand are skipped. When several extents are Clearing, the
+background clear finishes one extent before it starts another, and then takes
+the lowest-numbered clear slot with regions left. A whole extent takes 4,194,304
+zero writes, about 7 ms at the full rate of one a cycle. Section 12.2 gives the
+capacity the background clear may use.
 
-Whichever walk writes it, write ``k`` of a region (0 to 1,023) goes to the line
-given below. Two lines of one row go out together and the subchannel turns
-next, so consecutive pairs of writes reach the four subchannels in turn. No line
+A read of a region the clear has not passed returns zeros. A write to such a
+region is parked (section 4) until that region has been cleared, which the
+clear engine does next at demand priority. Up to four demanded regions are
+cleared together, taking turns one zero write at a time, and a further demand
+waits until one of them has finished. A demand for the region that the
+background clear is writing takes that region over from the next unsent write,
+and the background clear moves on to the next region. A demand for a region that
+is already cleared, being cleared on demand, or whose last zero write has been
+sent, starts no second clear of it. Zero writes are admitted in the order the
+clear sends them, whichever walk sent them, so a region counts as cleared only
+after every one of its 1,024 zero writes has been admitted. Section 4 gives the
+order of the requests that follow a parked write. When every region has been
+cleared the extent becomes Active and clean.
+
+Write ``k`` of a region (0 to 1,023) goes to the line given below. Consecutive
+writes turn over the four subchannels, and consecutive writes to one subchannel
+turn over its eight bank groups, so the walk is never held to tCCD_L. No line
 of a region is written twice in one clear.
-
-A demanded region goes on from its own position in the group's pass. With the
-background clear in pass ``p`` of the group (writes ``8p`` to ``8p + 7`` of
-each region), the demand continues from write ``8(p + 1)`` for a region the
-pass has already written, from the next unsent write for the region the pass is
-writing, and from write ``8p`` for a region the pass has not reached. Zero
-writes are admitted in the order the clear sends them, whichever walk sent
-them, so a region counts as cleared only after every one of its 1,024 zero
-writes has been admitted. A demand for a region that is already cleared, being
-cleared on demand, or whose last zero write has been sent, starts no second
-clear of it.
 
 .. table:: Line of zero write k within its region
 
    ==============================  ====================
    Device byte address bits        Value
    ==============================  ====================
-   ``D[15:10]``                    ``k[9:4]``
-   ``D[9:8]`` (subchannel)         ``k[2:1]``
-   ``D[7]``                        ``k[3]``
-   ``D[6]``                        ``k[0]``
+   ``D[15:13]``                    ``k[9:7]``
+   ``D[12:10]``                    ``k[4:2]``
+   ``D[9:8]`` (subchannel)         ``k[1:0]``
+   ``D[7:6]``                      ``k[6:5]``
    ==============================  ====================
+
+A parked write waits for the zero writes of its own region and of the demanded
+regions that take turns with it or are ahead of it. The limit below holds while
+the other hosts keep every subchannel saturated with bandwidth-class requests
+and refresh runs, and counts from the core cycle in which the write reaches the
+head of its queue to the cycle of its admission.
+
+.. table:: Longest wait of a parked write
+
+   ==============================================  ===============================
+   Other demanded regions when the write parks     Admitted within (core cycles)
+   ==============================================  ===============================
+   None                                            4,096
+   ``n``                                           4,096 × (``n`` + 1)
+   ==============================================  ===============================
 
 4 Ordering and Outcomes
 =======================
