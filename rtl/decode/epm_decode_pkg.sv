@@ -26,9 +26,9 @@ package epm_decode_pkg;
     epm_dram_fields_t                           fields;
     daddr            = line;
     fields.sc        = daddr[9:8];
-    fields.dram.col  = {daddr[13:10], daddr[7:6]};
-    fields.dram.bank = daddr[15:14] ^ daddr[21:20];
-    fields.dram.bg   = daddr[18:16] ^ daddr[24:22];
+    fields.dram.col  = {daddr[16:13], daddr[7:6]};
+    fields.dram.bg   = daddr[12:10] ^ daddr[24:22];
+    fields.dram.bank = daddr[18:17] ^ daddr[21:20];
     fields.dram.rank = daddr[19];
     fields.dram.row  = daddr[36:20];
     fields.region    = daddr[27:16];
@@ -41,9 +41,9 @@ package epm_decode_pkg;
     logic [EXT_OFFSET_W-1:LINE_OFFSET_W] offset;
     offset[7:6]   = dram.col[1:0];
     offset[9:8]   = sc;
-    offset[13:10] = dram.col[5:2];
-    offset[15:14] = dram.bank ^ dram.row[1:0];
-    offset[18:16] = dram.bg ^ dram.row[4:2];
+    offset[12:10] = dram.bg ^ dram.row[4:2];
+    offset[16:13] = dram.col[5:2];
+    offset[18:17] = dram.bank ^ dram.row[1:0];
     offset[19]    = dram.rank;
     offset[27:20] = dram.row[7:0];
     return offset;
@@ -57,11 +57,11 @@ package epm_decode_pkg;
   localparam int STEP_W = 3;
   localparam int PASS_W = REGION_LINE_W - STEP_W;
 
-  // Line of the k-th zero write of a region. Two lines of one row go out
-  // together, so that the second keeps the row open, and the subchannel turns
-  // next, so that consecutive pairs spread over the four subchannels.
+  // Line of the k-th zero write of a region, as address bits 15:6. The
+  // subchannel turns fastest and the bank group next, so that writes to one
+  // subchannel never meet tCCD_L.
   function automatic logic [REGION_LINE_W-1:0] epm_clear_line(logic [REGION_LINE_W-1:0] count);
-    return {count[REGION_LINE_W-1:4], count[2:1], count[3], count[0]};
+    return {count[9:7], count[4:2], count[1:0], count[6:5]};
   endfunction
 
   typedef logic [SLOT_W-1:0] epm_slot_t;
