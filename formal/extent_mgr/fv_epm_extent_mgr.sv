@@ -7,20 +7,21 @@ module fv_epm_extent_mgr
 #(
     parameter int CLEAR_REGIONS = 2
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         cmd_valid,
-    input epm_extcmd_t                  cmd,
-    input logic            [       1:0] epoch_idle,
-    input logic            [      15:0] clear_min_rate,
-    input logic                         clr_ready,
-    input logic                         clr_admitted,
-    input epm_region_evt_t              demand
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   cmd_valid,
+    input epm_extcmd_t            cmd,
+    input logic            [ 1:0] epoch_idle,
+    input logic            [15:0] clear_min_rate,
+    input logic                   clr_ready,
+    input logic                   clr_admitted,
+    input epm_region_evt_t        demand
 );
 
   epm_extcmd_status_t                   cmd_status;
   logic                                 cmd_done;
   epm_extent_t        [    EXTENTS-1:0] extents;
+  epm_ext_update_t                      update;
   logic                                 epoch;
   logic                                 release_pending;
   logic               [CLEAR_SLOTS-1:0] clear_active;
@@ -42,6 +43,7 @@ module fv_epm_extent_mgr
       .o_cmd_status     (cmd_status),
       .o_cmd_done       (cmd_done),
       .o_extents        (extents),
+      .o_update         (update),
       .o_epoch          (epoch),
       .i_epoch_idle     (epoch_idle),
       .o_release_pending(release_pending),
@@ -64,7 +66,8 @@ module fv_epm_extent_mgr
 
   always_ff @(posedge clk) started_r <= 1'b1;
 
-  m_reset_first : assume property (@(posedge clk) started_r || !rst_n);
+  m_reset_first :
+  assume property (@(posedge clk) started_r || !rst_n);
 
   // ---- Epoch idle flags ----
   // Requests are stamped with the current epoch, so the other epoch, once
@@ -79,7 +82,8 @@ module fv_epm_extent_mgr
     other_idle_r <= !rst_n || epoch_idle[!epoch];
   end
 
-  m_idle_in_reset : assume property (@(posedge clk) rst_n || (epoch_idle == 2'b11));
+  m_idle_in_reset :
+  assume property (@(posedge clk) rst_n || (epoch_idle == 2'b11));
 
   m_other_stays_idle :
   assume property (@(posedge clk) !rst_n || ((epoch != epoch_r) && !in_reset_r) ||
@@ -88,8 +92,11 @@ module fv_epm_extent_mgr
   // ---- Command rules ----
   // Commands only while none runs, on four extents, so that the table of
   // the solver stays small. Demand clears are left out.
-  m_cmd_idle : assume property (@(posedge clk) !cmd_valid || !cmd_status.busy);
-  m_cmd_extent : assume property (@(posedge clk) cmd.extent < 4);
-  m_no_demand : assume property (@(posedge clk) !demand.valid);
+  m_cmd_idle :
+  assume property (@(posedge clk) !cmd_valid || !cmd_status.busy);
+  m_cmd_extent :
+  assume property (@(posedge clk) cmd.extent < 4);
+  m_no_demand :
+  assume property (@(posedge clk) !demand.valid);
 
 endmodule

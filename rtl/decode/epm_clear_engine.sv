@@ -58,11 +58,8 @@ module epm_clear_engine
   localparam int WRITE_W = $bits(epm_clear_write_t);
   localparam logic [WALK_W-1:0] WALK_END = WALK_W'(CLEAR_REGIONS);
   localparam logic [REGION_LINE_W-1:0] LAST_COUNT = REGION_LINE_W'(LINES_PER_REGION - 1);
-  localparam logic [PASS_W-1:0] LAST_PASS = '1;
-  localparam logic [STEP_W-1:0] LAST_STEP = '1;
 
-  // Demanded regions cleared together. Four in different bank groups keep
-  // the zero writes at one a cycle.
+  // Demanded regions cleared together
   localparam int DEMAND_WALKS = 4;
   localparam int DEMAND_W = $clog2(DEMAND_WALKS);
 
@@ -156,47 +153,71 @@ module epm_clear_engine
 
   assign current = demand_new_r ? demand_r : pend_r;
 
-  // ---- Demand resolution ----
-  epm_clear_group_t                                         background_r;
-  epm_clear_cursor_t [ DEMAND_WALKS-1:0]                    demanded_r;
-  logic              [ DEMAND_WALKS-1:0]                    settling_r;
-  logic              [ DEMAND_WALKS-1:0]                    demand_busy;
-  logic              [ DEMAND_WALKS-1:0]                    demand_held;
-  logic              [ DEMAND_WALKS-1:0]                    demand_same;
-  logic              [ DEMAND_WALKS-1:0]                    unused_free_grant;
-  logic              [     DEMAND_W-1:0]                    free_walk;
-  logic                                                     free_valid;
-  logic              [  CLEAR_SLOTS-1:0]                    pend_match;
-  logic              [  CLEAR_SLOTS-1:0]                    unused_pend_grant;
-  epm_slot_t                                                pend_slot;
-  logic                                                     pend_in_slot;
-  logic                                                     pend_cleared;
-  logic                                                     pend_outside;
-  logic                                                     pend_walked;
-  logic                                                     pend_in_group;
-  logic                                                     pend_in_demanded;
-  logic                                                     pend_reply;
-  logic              [      GROUP_W-1:0]                    pend_member;
-  logic              [REGION_LINE_W-1:0]                    resume_count;
-  logic                                                     pend_answer;
-  logic                                                     done_echo;
-  logic                                                     reply_go;
-  logic                                                     demanded_start;
-  logic                                                     pend_wait;
-  logic                                                     done_busy;
-
   // ---- Map reads ----
-  // Every slot reads its own map before the slot is chosen, so no read
-  // indexes all four maps at once.
-  logic              [  CLEAR_SLOTS-1:0]                    pend_bit;
-  logic              [  CLEAR_SLOTS-1:0][GROUP_REGIONS-1:0] group_bits;
+  // The map bits of a demand are read in its arrival cycle and travel with
+  // it, and the background walk reads the bit of the region it goes to next.
+  // Both reads are write-first, so a region completion or a slot start in the
+  // read's cycle is forwarded into the read register.
+  logic [CLEAR_SLOTS-1:0] demand_bits;
+  logic [CLEAR_SLOTS-1:0] demand_bits_r;
+  logic [CLEAR_SLOTS-1:0] pend_bits_r;
+  logic [CLEAR_SLOTS-1:0] current_bits;
+  logic [CLEAR_SLOTS-1:0] current_bits_fwd;
 
-  for (genvar slot = 0; slot < CLEAR_SLOTS; slot++) begin : g_map_read
-    assign pend_bit[slot] = map_r[slot][current.region];
-    assign group_bits[slot] = map_r[slot][{
-      next_region_r[slot][REGION_W-1:GROUP_W], GROUP_W'(0)
-    }+:GROUP_REGIONS];
+  function automatic logic forward_bit(logic bit_in, logic set, logic start, logic same_region);
+    return (bit_in || (set && same_region)) && !start;
+  endfunction
+
+  for (genvar slot = 0; slot < CLEAR_SLOTS; slot++) begin : g_demand_read
+    assign demand_bits[slot] = forward_bit(
+        map_r[slot][i_demand.region],
+        region_set[slot],
+        slot_start[slot],
+        head.region == i_demand.region
+    );
+    assign current_bits_fwd[slot] = forward_bit(
+        current_bits[slot], region_set[slot], slot_start[slot], head.region == current.region
+    );
   end
+
+  assign current_bits = demand_new_r ? demand_bits_r : pend_bits_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      demand_bits_r <= '0;
+      pend_bits_r   <= '0;
+    end else begin
+      demand_bits_r <= demand_bits;
+      pend_bits_r   <= current_bits_fwd;
+    end
+  end
+
+  // ---- Demand resolution ----
+  epm_clear_cursor_t                    background_r;
+  epm_clear_cursor_t [DEMAND_WALKS-1:0] demanded_r;
+  logic              [DEMAND_WALKS-1:0] settling_r;
+  logic              [DEMAND_WALKS-1:0] demand_busy;
+  logic              [DEMAND_WALKS-1:0] demand_held;
+  logic              [DEMAND_WALKS-1:0] demand_same;
+  logic              [DEMAND_WALKS-1:0] unused_free_grant;
+  logic              [    DEMAND_W-1:0] free_walk;
+  logic                                 free_valid;
+  logic              [ CLEAR_SLOTS-1:0] pend_match;
+  logic              [ CLEAR_SLOTS-1:0] unused_pend_grant;
+  epm_slot_t                            pend_slot;
+  logic                                 pend_in_slot;
+  logic                                 pend_cleared;
+  logic                                 pend_outside;
+  logic                                 pend_walked;
+  logic                                 pend_in_background;
+  logic                                 pend_in_demanded;
+  logic                                 pend_reply;
+  logic                                 pend_answer;
+  logic                                 done_echo;
+  logic                                 reply_go;
+  logic                                 demanded_start;
+  logic                                 pend_wait;
+  logic                                 done_busy;
 
   for (genvar slot = 0; slot < CLEAR_SLOTS; slot++) begin : g_pend_match
     assign pend_match[slot] = slot_active[slot] && (slot_extent_r[slot] == current.extent);
@@ -219,13 +240,11 @@ module epm_clear_engine
     assign slot_walked[slot] = ({1'b0, current.region} < next_region_r[slot]);
   end
 
-  assign pend_member = current.region[GROUP_W-1:0];
-  assign pend_cleared = |(pend_match & pend_bit);
+  assign pend_cleared = |(pend_match & current_bits);
   assign pend_outside = ({1'b0, current.region} >= WALK_END);
   assign pend_walked = |(pend_match & slot_walked);
-  assign pend_in_group = background_r.busy && pend_match[background_r.slot] &&
-      (current.region[REGION_W-1:GROUP_W] == background_r.group) &&
-      background_r.mask[pend_member];
+  assign pend_in_background = background_r.busy && pend_match[background_r.slot] &&
+      (current.region == background_r.region);
 
   // A demand walk holds its region until the last write has been admitted
   for (genvar walk = 0; walk < DEMAND_WALKS; walk++) begin : g_demand_tests
@@ -248,18 +267,6 @@ module epm_clear_engine
 
   assign pend_reply = !pend_in_slot || pend_cleared || pend_outside;
 
-  // A region of the group being walked is handed to the demand walk, which
-  // goes on from the group's position, so no line is written twice.
-  always_comb begin
-    if (pend_member == background_r.member) begin
-      resume_count = {background_r.pass, background_r.step};
-    end else if (pend_member < background_r.member) begin
-      resume_count = {background_r.pass + 1'b1, STEP_W'(0)};
-    end else begin
-      resume_count = {background_r.pass, STEP_W'(0)};
-    end
-  end
-
   // A demand for the region of this cycle's done event is answered by that
   // event and sends no second one. This happens when the region completes in
   // the cycle its demand is registered.
@@ -267,10 +274,10 @@ module epm_clear_engine
   assign done_echo = done_r.valid && (done_r.extent == current.extent) &&
       (done_r.region == current.region);
   assign reply_go = pend_answer && !done_echo;
-  assign pend_wait = current.valid && !pend_reply && !pend_in_group &&
+  assign pend_wait = current.valid && !pend_reply && !pend_in_background &&
       (pend_walked || pend_in_demanded);
   assign demanded_start = current.valid && !pend_reply && free_valid &&
-      (pend_in_group || !(pend_walked || pend_in_demanded));
+      (pend_in_background || !(pend_walked || pend_in_demanded));
 
   // A reply that meets a region completion or an earlier reply waits in
   // reply_r, because both use the single done event. A newer reply replaces
@@ -296,25 +303,28 @@ module epm_clear_engine
   end
 
   // ---- Background walk ----
-  // The walk stays on one slot until that slot has no group left to start,
-  // and clears the eight regions of a group together, because each region
-  // holds one bank group of every subchannel. The next group is picked in the
-  // cycle that sends the last write of the current one. Regions finished or
-  // taken by a demand are left out of the mask, and a group with none left
-  // costs one cycle to pass.
-  logic      [     CLEAR_SLOTS-1:0] walk_eligible;
-  logic      [     CLEAR_SLOTS-1:0] unused_walk_grant;
-  epm_slot_t                        first_slot;
-  logic                             walk_valid;
-  logic                             walk_keep;
-  epm_slot_t                        walk_slot;
-  logic      [REGION_W-GROUP_W-1:0] walk_group;
-  logic      [   GROUP_REGIONS-1:0] walk_mask;
-  logic      [   GROUP_REGIONS-1:0] unused_walk_first_grant;
-  logic      [         GROUP_W-1:0] walk_first;
-  logic                             unused_walk_first_valid;
-  logic                             walk_step;
-  logic                             walk_ending;
+  // The walk stays on one slot until that slot has no region left to start,
+  // and takes its regions one at a time in ascending order. A region that is
+  // cleared or held by a demand walk is passed over, which costs a cycle. The
+  // next region starts in the cycle that sends the last write of the current
+  // one, once the map read of that region has returned.
+  logic      [CLEAR_SLOTS-1:0] walk_eligible;
+  logic      [CLEAR_SLOTS-1:0] unused_walk_grant;
+  epm_slot_t                   first_slot;
+  logic                        walk_valid;
+  logic                        walk_keep;
+  epm_slot_t                   walk_slot;
+  logic      [   REGION_W-1:0] walk_region;
+  logic                        walk_held;
+  logic                        walk_read;
+  logic                        walk_step;
+  logic                        walk_start;
+  logic                        walk_ending;
+  logic                        next_bit;
+  epm_slot_t                   next_slot_r;
+  logic      [   REGION_W-1:0] next_region_read_r;
+  logic                        next_bit_r;
+  logic                        next_read_r;
 
   for (genvar slot = 0; slot < CLEAR_SLOTS; slot++) begin : g_walk_eligible
     assign walk_eligible[slot] = slot_active[slot] && (next_region_r[slot] < WALK_END);
@@ -329,34 +339,48 @@ module epm_clear_engine
       .o_valid(walk_valid)
   );
 
-  assign walk_keep  = walk_eligible[background_r.slot];
-  assign walk_slot  = walk_keep ? background_r.slot : first_slot;
-  assign walk_group = next_region_r[walk_slot][REGION_W-1:GROUP_W];
+  assign walk_keep   = walk_eligible[background_r.slot];
+  assign walk_slot   = walk_keep ? background_r.slot : first_slot;
+  assign walk_region = next_region_r[walk_slot][REGION_W-1:0];
 
   always_comb begin
-    for (int member = 0; member < GROUP_REGIONS; member++) begin
-      logic [REGION_W-1:0] region;
-      region = {walk_group, GROUP_W'(member)};
-      walk_mask[member] = ({1'b0, region} < WALK_END) && !group_bits[walk_slot][member];
-      for (int walk = 0; walk < DEMAND_WALKS; walk++) begin
-        if (demand_held[walk] && (demanded_r[walk].slot == walk_slot) &&
-            (demanded_r[walk].region == region)) begin
-          walk_mask[member] = 1'b0;
-        end
+    walk_held = 1'b0;
+    for (int walk = 0; walk < DEMAND_WALKS; walk++) begin
+      if (demand_held[walk] && (demanded_r[walk].slot == walk_slot) &&
+          (demanded_r[walk].region == walk_region)) begin
+        walk_held = 1'b1;
       end
     end
   end
 
-  epm_pick_first #(
-      .N(GROUP_REGIONS)
-  ) u_pick_first (
-      .i_req  (walk_mask),
-      .o_grant(unused_walk_first_grant),
-      .o_index(walk_first),
-      .o_valid(unused_walk_first_valid)
+  assign next_bit = forward_bit(
+      map_r[walk_slot][walk_region],
+      region_set[walk_slot],
+      slot_start[walk_slot],
+      head.region == walk_region
   );
 
-  assign walk_step = (!background_r.busy || walk_ending) && walk_valid && !demanded_start;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      next_read_r        <= 1'b0;
+      next_slot_r        <= '0;
+      next_region_read_r <= '0;
+      next_bit_r         <= 1'b0;
+    end else begin
+      next_read_r        <= walk_valid;
+      next_slot_r        <= walk_slot;
+      next_region_read_r <= walk_region;
+      next_bit_r         <= next_bit;
+    end
+  end
+
+  // A region completion in the step cycle belongs to a region that a demand
+  // walk still holds, so walk_held covers it.
+  assign walk_read = next_read_r && (next_slot_r == walk_slot) &&
+      (next_region_read_r == walk_region);
+  assign walk_step = (!background_r.busy || walk_ending) && walk_valid && walk_read &&
+      !demanded_start;
+  assign walk_start = walk_step && !next_bit_r && !walk_held;
 
   // ---- Request register ----
   logic                               out_valid_r;
@@ -392,10 +416,8 @@ module epm_clear_engine
 
   assign cursor_busy = use_demanded || background_r.busy;
   assign cursor_slot = use_demanded ? demanded_r[turn].slot : background_r.slot;
-  assign cursor_region = use_demanded ? demanded_r[turn].region :
-      {background_r.group, background_r.member};
-  assign cursor_count = use_demanded ? demanded_r[turn].count :
-      {background_r.pass, background_r.step};
+  assign cursor_region = use_demanded ? demanded_r[turn].region : background_r.region;
+  assign cursor_count = use_demanded ? demanded_r[turn].count : background_r.count;
   assign cursor_last = (cursor_count == LAST_COUNT);
   assign cursor_line = {slot_extent_r[cursor_slot], cursor_region, epm_clear_line(cursor_count)};
 
@@ -467,60 +489,10 @@ module epm_clear_engine
 
   assign o_clr_demand_busy = demand_busy_r;
 
-  // ---- Group position ----
-  // A member leaves the mask after its write of the last pass, or when a
-  // demand takes it over.
-  logic [GROUP_REGIONS-1:0] take_bit;
-  logic [GROUP_REGIONS-1:0] final_bit;
-  logic [GROUP_REGIONS-1:0] mask_left;
-  logic [GROUP_REGIONS-1:0] mask_above;
-  logic [GROUP_REGIONS-1:0] unused_above_grant;
-  logic [GROUP_REGIONS-1:0] unused_left_grant;
-  logic [      GROUP_W-1:0] above_first;
-  logic [      GROUP_W-1:0] left_first;
-  logic                     above_valid;
-  logic                     unused_left_valid;
-  logic                     move_on;
-
-  always_comb begin
-    take_bit  = '0;
-    final_bit = '0;
-    if (demanded_start && pend_in_group) begin
-      take_bit[pend_member] = 1'b1;
-    end
-    if (load_background && (background_r.step == LAST_STEP) && (background_r.pass == LAST_PASS)) begin
-      final_bit[background_r.member] = 1'b1;
-    end
-    mask_left = background_r.mask & ~take_bit & ~final_bit;
-    for (int member = 0; member < GROUP_REGIONS; member++) begin
-      mask_above[member] = mask_left[member] && (member > int'(background_r.member));
-    end
-  end
-
-  assign move_on = (load_background && (background_r.step == LAST_STEP)) ||
-      take_bit[background_r.member];
-  assign walk_ending = load_background && (mask_left == '0);
-
-  epm_pick_first #(
-      .N(GROUP_REGIONS)
-  ) u_pick_above (
-      .i_req  (mask_above),
-      .o_grant(unused_above_grant),
-      .o_index(above_first),
-      .o_valid(above_valid)
-  );
-
-  epm_pick_first #(
-      .N(GROUP_REGIONS)
-  ) u_pick_left (
-      .i_req  (mask_left),
-      .o_grant(unused_left_grant),
-      .o_index(left_first),
-      .o_valid(unused_left_valid)
-  );
+  assign walk_ending = load_background && cursor_last;
 
   // ---- Cursors ----
-  epm_clear_group_t                     background_nxt;
+  epm_clear_cursor_t                    background_nxt;
   epm_clear_cursor_t [DEMAND_WALKS-1:0] demanded_nxt;
   logic              [DEMAND_WALKS-1:0] settling_nxt;
 
@@ -540,11 +512,12 @@ module epm_clear_engine
         settling_nxt[walk] = 1'b0;
       end
 
+      // A demand for the background walk's region goes on from its next write
       if (demanded_start && (free_walk == DEMAND_W'(walk))) begin
         demanded_nxt[walk].busy   = 1'b1;
         demanded_nxt[walk].slot   = pend_slot;
         demanded_nxt[walk].region = current.region;
-        demanded_nxt[walk].count  = pend_in_group ? resume_count : '0;
+        demanded_nxt[walk].count  = pend_in_background ? background_r.count : '0;
       end
 
       if (slot_kill[demanded_nxt[walk].slot]) begin
@@ -553,31 +526,21 @@ module epm_clear_engine
       end
     end
 
-    // Group position
-    background_nxt.mask = mask_left;
-    background_nxt.busy = background_r.busy && (mask_left != '0);
-    if (load_background && !move_on) begin
-      background_nxt.step = background_r.step + 1'b1;
+    // Background position
+    if (load_background) begin
+      background_nxt.count = background_r.count + 1'b1;
+      background_nxt.busy  = !cursor_last;
     end
-    if (move_on) begin
-      background_nxt.step = '0;
-      if (above_valid) begin
-        background_nxt.member = above_first;
-      end else begin
-        background_nxt.pass   = background_r.pass + 1'b1;
-        background_nxt.member = left_first;
-      end
+    if (demanded_start && pend_in_background) begin
+      background_nxt.busy = 1'b0;
     end
 
-    // Next group
-    if (walk_step) begin
+    // Next region
+    if (walk_start) begin
+      background_nxt.busy   = 1'b1;
       background_nxt.slot   = walk_slot;
-      background_nxt.group  = walk_group;
-      background_nxt.mask   = walk_mask;
-      background_nxt.busy   = (walk_mask != '0);
-      background_nxt.pass   = '0;
-      background_nxt.member = walk_first;
-      background_nxt.step   = '0;
+      background_nxt.region = walk_region;
+      background_nxt.count  = '0;
     end
 
     if (slot_kill[background_nxt.slot]) begin
@@ -625,7 +588,7 @@ module epm_clear_engine
         if (slot_start[slot]) begin
           next_region_r[slot] <= '0;
         end else if (walk_step && (walk_slot == epm_slot_t'(slot))) begin
-          next_region_r[slot] <= next_region_r[slot] + WALK_W'(GROUP_REGIONS);
+          next_region_r[slot] <= next_region_r[slot] + 1'b1;
         end
 
         if (slot_start[slot]) begin
@@ -736,10 +699,10 @@ module epm_clear_engine
 
     a_two_cursors_apart :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      background_r.busy && demand_held[walk] && (background_r.slot == demanded_r[walk].slot) &&
-        (background_r.group == demanded_r[walk].region[REGION_W-1:GROUP_W]) |->
-        !background_r.mask[demanded_r[walk].region[GROUP_W-1:0]])
-    else $error("epm_clear_engine: demand walk %0d and the group walk share a region", walk);
+      background_r.busy && demand_held[walk] |->
+        (background_r.slot != demanded_r[walk].slot) ||
+        (background_r.region != demanded_r[walk].region))
+    else $error("epm_clear_engine: demand walk %0d and the background walk share a region", walk);
 
     a_settling_one_write :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !(settling_r[walk] && demand_busy[walk]))
@@ -755,22 +718,20 @@ module epm_clear_engine
     end
   end
 
-  a_member_in_mask :
+  a_background_behind_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    background_r.busy |-> background_r.mask[background_r.member])
-  else $error("epm_clear_engine: background walk on a region outside its mask");
+    background_r.busy |-> {1'b0, background_r.region} < next_region_r[background_r.slot])
+  else $error("epm_clear_engine: background walk ahead of its slot position");
 
   a_pend_one_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pend_match))
   else $error("epm_clear_engine: demand matches two slots");
 
-  // A member's last write comes from the walk, which then drops the member
-  a_group_open :
+  // The region's last write comes from the walk, which then leaves it
+  a_background_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    background_r.busy |->
-      (background_r.mask & map_r[background_r.slot][{background_r.group, GROUP_W'(0)}+:
-        GROUP_REGIONS]) == '0)
-  else $error("epm_clear_engine: group walk holds a cleared region");
+    background_r.busy |-> !map_r[background_r.slot][background_r.region])
+  else $error("epm_clear_engine: background walk holds a cleared region");
 
   a_finish_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -51,11 +51,7 @@ package epm_decode_pkg;
 
   // ---- Clear engine ----
   localparam int REGION_LINE_W = 10;
-  localparam int SLOT_W = $clog2(CLEAR_SLOTS);
-  localparam int GROUP_W = 3;
-  localparam int GROUP_REGIONS = 1 << GROUP_W;
-  localparam int STEP_W = 3;
-  localparam int PASS_W = REGION_LINE_W - STEP_W;
+  localparam int SLOT_W = CLEAR_SLOT_W;
 
   // Line of the k-th zero write of a region, as address bits 15:6. The
   // subchannel turns fastest and the bank group next, so that writes to one
@@ -79,25 +75,13 @@ package epm_decode_pkg;
     epm_extent_id_t extent;
   } epm_slot_cmd_t;
 
-  // Demand walk through one region, count as in epm_clear_line
+  // Walk through one region, count as in epm_clear_line
   typedef struct packed {
     logic                     busy;
     epm_slot_t                slot;
     logic [REGION_W-1:0]      region;
     logic [REGION_LINE_W-1:0] count;
   } epm_clear_cursor_t;
-
-  // Background walk through a group of eight regions. Every pass writes eight
-  // lines, two per subchannel, to each region left in the mask.
-  typedef struct packed {
-    logic                        busy;
-    epm_slot_t                   slot;
-    logic [REGION_W-GROUP_W-1:0] group;
-    logic [GROUP_REGIONS-1:0]    mask;
-    logic [PASS_W-1:0]           pass;
-    logic [GROUP_W-1:0]          member;
-    logic [STEP_W-1:0]           step;
-  } epm_clear_group_t;
 
   // Zero write waiting for its admission report
   typedef struct packed {

@@ -43,6 +43,9 @@ module tb_epm_clear_race
   epm_extent_id_t  [CLEAR_SLOTS-1:0]                                clear_extent;
   epm_clear_map_t  [CLEAR_SLOTS-1:0]                                clear_map;
   epm_region_evt_t                                                  clear_done;
+  logic                                                             unused_map_set;
+  epm_slot_t                                                        unused_map_set_slot;
+  logic            [   REGION_W-1:0]                                unused_map_set_region;
   logic                                                             clr_valid;
   epm_dec_req_t                                                     clr_req;
   logic                                                             clr_demand;
@@ -89,6 +92,9 @@ module tb_epm_clear_race
       .o_clear_extent   (clear_extent),
       .o_clear_map      (clear_map),
       .o_clear_done     (clear_done),
+      .o_map_set        (unused_map_set),
+      .o_map_set_slot   (unused_map_set_slot),
+      .o_map_set_region (unused_map_set_region),
       .o_clr_valid      (clr_valid),
       .o_clr_req        (clr_req),
       .o_clr_demand     (clr_demand),
@@ -192,9 +198,7 @@ module tb_epm_clear_race
   trial_e trial_kind = TRIAL_NONE;
   int     trial_offset;
   int     trial_region;
-  int     trial_pass;
-  int     trial_member;
-  int     trial_group;
+  int     trial_k;
   bit     trial_fired;
   int     trial_raised_at;
   int     trial_order;
@@ -210,7 +214,6 @@ module tb_epm_clear_race
   int     park_late_max = 0;
   int     seen_park_early = 0;
   int     seen_park_pair = 0;
-  int     seen_resume_before = 0;
   int     seen_resume_after = 0;
   int     seen_resume_step        [int];
   int     seen_duplicate = 0;
@@ -220,9 +223,9 @@ module tb_epm_clear_race
     logic [36:0] d;
     d[36:20] = r.dram.row;
     d[19]    = r.dram.rank;
-    d[18:16] = r.dram.bg ^ r.dram.row[4:2];
-    d[15:14] = r.dram.bank ^ r.dram.row[1:0];
-    d[13:10] = r.dram.col[5:2];
+    d[18:17] = r.dram.bank ^ r.dram.row[1:0];
+    d[16:13] = r.dram.col[5:2];
+    d[12:10] = r.dram.bg ^ r.dram.row[4:2];
     d[9:8]   = r.sc;
     d[7:6]   = r.dram.col[1:0];
     d[5:0]   = '0;
@@ -252,7 +255,7 @@ module tb_epm_clear_race
     d      = device_address(clr_req);
     extent = int'(d[36:28]);
     region = int'(d[27:16]);
-    k      = int'({d[15:10], d[7], d[9:8], d[6]});
+    k      = int'({d[15:13], d[7:6], d[12:10], d[9:8]});
     if (clr_req.source != SRC_CLEAR || !clr_req.is_write) fail("zero write is not a clear write");
     if (!clearing || extent != clear_extent_id) begin
       fail($sformatf("cycle %0d: zero write to extent %0d, which is not clearing", cycle, extent));
@@ -280,21 +283,19 @@ module tb_epm_clear_race
            cycle,
            region,
            k,
-           clr_demand ? "demand" : "group",
+           clr_demand ? "demand" : "background",
            next_k[region]
            ));
     next_k[region] = k + 1;
 
-    // First write of a demand walk, against the group walk's last write
+    // First write of a demand walk, against the background walk's last write
     if (clr_demand && !clr_demand_busy)
       fail($sformatf("cycle %0d: demand zero write without the demand busy flag", cycle));
     if (clr_demand && !demand_walked[region]) begin
       demand_walked[region] = 1'b1;
-      if (trial_kind == TRIAL_RESUME && (region >> GROUP_W) == trial_group && last_bg_region >= 0) begin
-        if (k % 8 != 0) begin
-          seen_resume_step[k%8] = 1;
-        end else if (region < last_bg_region) begin
-          seen_resume_before++;
+      if (trial_kind == TRIAL_RESUME && trial_fired && last_bg_region >= 0) begin
+        if (region == last_bg_region && k > 0) begin
+          seen_resume_step[k] = 1;
         end else if (region > last_bg_region) begin
           seen_resume_after++;
         end
@@ -311,8 +312,7 @@ module tb_epm_clear_race
         trial_raised_at = cycle + 1 + trial_offset;
         plan_demand(trial_raised_at, 4, region);
       end
-      if (trial_kind == TRIAL_RESUME && region == (trial_group << GROUP_W) + trial_member &&
-          k == 8 * trial_pass + trial_offset % 8) begin
+      if (trial_kind == TRIAL_RESUME && region == trial_region && k == trial_k) begin
         trial_fired = 1'b1;
         for (int i = 0; i < 3; i++) begin
           if (trial_orders[i] >= 0) plan_demand(cycle + 1 + 5 * i, 4, trial_orders[i]);
@@ -637,8 +637,9 @@ module tb_epm_clear_race
     seen_race_offset[offset] = 1;
   endtask
 
-  // A demand for a region in each cycle from eight writes before the group
-  // walk hands off its last write until after that write's delayed admission
+  // A demand for a region in each cycle from eight writes before the
+  // background walk hands off its last write until after that write's delayed
+  // admission
   task automatic window_trial(int trial, int offset);
     int region;
     region       = offset % 8;
@@ -649,7 +650,7 @@ module tb_epm_clear_race
     hold_cycles = HOLD_WINDOW;
     while (!hold_armed || cycle <= hold_admit_at + 2) step();
     if (!trial_fired) begin
-      fail($sformatf("window trial %0d: the group walk never reached region %0d", trial, region));
+      fail($sformatf("window trial %0d: the walk never reached region %0d", trial, region));
     end else if (trial_raised_at < hold_handed_at) begin
       seen_window_before++;
     end else if (trial_raised_at <= hold_admit_at) begin
@@ -682,19 +683,19 @@ module tb_epm_clear_race
     use_hold = 1'b0;
   endtask
 
-  // Demands for members before, at and after the group walk's position at
-  // one offset of a pass
+  // Demands for the region the background walk is writing, the one it has
+  // just finished sending and the next one, with the walk at write k of its
+  // region. Only the current region is taken over, from write k.
   task automatic resume_trial(int trial, int offset);
     int current;
     int earlier;
     int later;
     trial_offset = offset;
-    trial_group  = trial % 2;
-    trial_pass   = (5 + 17 * trial) % 127;
-    trial_member = offset / 8;
-    current      = (trial_group << GROUP_W) + trial_member;
-    earlier      = (trial_member > 0) ? current - 1 : -1;
-    later        = (trial_member < 7) ? current + 1 : -1;
+    trial_region = 1 + trial % 4;
+    trial_k      = (16 * offset + offset % 16) % LINES;
+    current      = trial_region;
+    earlier      = current - 1;
+    later        = current + 1;
     case (trial % 3)
       0: trial_orders = '{current, earlier, later};
       1: trial_orders = '{earlier, current, later};
@@ -704,7 +705,7 @@ module tb_epm_clear_race
     end_clear();
     if (!trial_fired)
       fail($sformatf(
-           "resume trial %0d: pass %0d offset %0d never reached", trial, trial_pass, offset));
+           "resume trial %0d: region %0d write %0d never reached", trial, trial_region, trial_k));
   endtask
 
   // ==========================================================================
@@ -763,8 +764,8 @@ module tb_epm_clear_race
       if (only == "" || only == "resume") resume_trial(trial, offset);
       trial++;
     end
-    $display("demand walks taking over a group member: %0d before, %0d after, %0d mid-pass steps",
-             seen_resume_before, seen_resume_after, seen_resume_step.num());
+    $display("demand walks taking over the walked region at %0d write positions, %0d ahead of it",
+             seen_resume_step.num(), seen_resume_after);
 
     if (only != "") $fatal(1, "only the %s trials ran", only);
     check_stimulus("race trials with four demand walks busy", seen_busy_four, 6);
@@ -772,9 +773,8 @@ module tb_epm_clear_race
     check_stimulus("demands between hand-off and admission", seen_window_inside, HOLD_WINDOW);
     check_stimulus("parks written after the done event", seen_park_late, 3);
     check_stimulus("parks written before the done event", seen_park_early, 3);
-    check_stimulus("takeovers of a member already past", seen_resume_before, 8);
-    check_stimulus("takeovers of a member not yet reached", seen_resume_after, 8);
-    check_stimulus("mid-pass takeover steps", seen_resume_step.num(), 7);
+    check_stimulus("takeovers of the walked region", seen_resume_step.num(), 32);
+    check_stimulus("demand walks ahead of the background walk", seen_resume_after, 16);
     finish_test();
   end
 

@@ -38,6 +38,7 @@ module tb_epm_extent_mgr
   epm_extcmd_status_t                   cmd_status;
   logic                                 cmd_done;
   epm_extent_t        [    EXTENTS-1:0] extents;
+  epm_ext_update_t                      update;
   logic                                 epoch;
   logic               [            1:0] epoch_idle;
   logic                                 release_pending;
@@ -67,6 +68,7 @@ module tb_epm_extent_mgr
       .o_cmd_status     (cmd_status),
       .o_cmd_done       (cmd_done),
       .o_extents        (extents),
+      .o_update         (update),
       .o_epoch          (epoch),
       .i_epoch_idle     (epoch_idle),
       .o_release_pending(release_pending),
@@ -113,6 +115,58 @@ module tb_epm_extent_mgr
       end
     end
     query_armed = rst_n;
+  end
+
+  // ---- Update port ----
+  // The writes named on the update port must be exactly the change of the
+  // table, the epoch and the maps at the next clock edge. Sampled at the
+  // edge, where every input has been stable since the falling edge.
+  epm_extent_t     [    EXTENTS-1:0] extents_seen;
+  epm_clear_map_t  [CLEAR_SLOTS-1:0] maps_seen;
+  logic                              epoch_seen;
+  epm_ext_update_t                   update_seen;
+  bit                                update_armed = 1'b0;
+  int unsigned                       seen_update_entry = 0;
+  int unsigned                       seen_update_finish = 0;
+  int unsigned                       seen_update_flip = 0;
+  int unsigned                       seen_update_set = 0;
+  int unsigned                       seen_update_start = 0;
+
+  always @(posedge clk) begin
+    if (update_armed) begin
+      epm_extent_t    [    EXTENTS-1:0] extents_want;
+      epm_clear_map_t [CLEAR_SLOTS-1:0] maps_want;
+      extents_want = extents_seen;
+      maps_want    = maps_seen;
+      if (update_seen.finish) begin
+        extents_want[update_seen.finish_extent].state = EXT_ACTIVE;
+        extents_want[update_seen.finish_extent].dirty = 1'b0;
+        seen_update_finish++;
+      end
+      if (update_seen.entry_write) begin
+        extents_want[update_seen.entry_extent] = update_seen.entry;
+        seen_update_entry++;
+      end
+      if (update_seen.map_set) begin
+        maps_want[update_seen.map_set_slot][update_seen.map_set_region] = 1'b1;
+        seen_update_set++;
+      end
+      if (update_seen.map_start) begin
+        maps_want[update_seen.map_start_slot] = '0;
+        seen_update_start++;
+      end
+      if (update_seen.flip) seen_update_flip++;
+      if (extents != extents_want)
+        $fatal(1, "extent table changed other than the update port said");
+      if (clear_map != maps_want) $fatal(1, "clear maps changed other than the update port said");
+      if ((epoch != epoch_seen) != update_seen.flip)
+        $fatal(1, "epoch flip %0b, update port said %0b", epoch != epoch_seen, update_seen.flip);
+    end
+    extents_seen = extents;
+    maps_seen    = clear_map;
+    epoch_seen   = epoch;
+    update_seen  = update;
+    update_armed = rst_n;
   end
 
   // ---- Reference model ----
@@ -327,9 +381,9 @@ module tb_epm_extent_mgr
     logic [36:0] d;
     d[36:20] = r.dram.row;
     d[19]    = r.dram.rank;
-    d[18:16] = r.dram.bg ^ r.dram.row[4:2];
-    d[15:14] = r.dram.bank ^ r.dram.row[1:0];
-    d[13:10] = r.dram.col[5:2];
+    d[18:17] = r.dram.bank ^ r.dram.row[1:0];
+    d[16:13] = r.dram.col[5:2];
+    d[12:10] = r.dram.bg ^ r.dram.row[4:2];
     d[9:8]   = r.sc;
     d[7:6]   = r.dram.col[1:0];
     d[5:0]   = '0;
@@ -349,9 +403,9 @@ module tb_epm_extent_mgr
     extent = int'(d[36:28]);
     region = int'(d[27:16]);
     line   = int'(d[15:6]);
-    // Write number within the region: address bit 6 turns fastest, then the
-    // subchannel (bits 9:8), then bit 7, then bits 15:10
-    count  = int'({d[15:10], d[7], d[9:8], d[6]});
+    // Write number within the region: the subchannel (bits 9:8) turns
+    // fastest, then bits 12:10, then bits 7:6, then bits 15:13
+    count  = int'({d[15:13], d[7:6], d[12:10], d[9:8]});
     if (clr_req.source != SRC_CLEAR || !clr_req.is_write)
       fail("zero write with a wrong source or not a write");
     if (int'(clr_req.extent) != extent || int'(clr_req.region) != region)
@@ -1318,12 +1372,16 @@ module tb_epm_extent_mgr
     $display("demands shown for one cycle %0d, demands raised as their region completed %0d",
              pulses, finishes);
     $display("longest reply to a demand that needs no clear: %0d cycles", reply_longest);
+    $display("update port: %0d entry writes, %0d finishes, %0d flips, %0d map sets, %0d map starts",
+             seen_update_entry, seen_update_finish, seen_update_flip, seen_update_set,
+             seen_update_start);
     if (seen_result[0] == 0 || seen_result[1] == 0 || seen_result[2] == 0 || seen_release_active == 0 ||
         seen_release_clearing == 0 || seen_reassign_active == 0 || seen_reassign_clearing == 0 ||
         seen_busy_four == 0 || seen_drain_wait == 0 || seen_clear_complete == 0 ||
         seen_demand_walk == 0 || seen_demand_reply == 0 || seen_reset_mid == 0 || races < 8 ||
         collisions < 4 || injected < 3 || multi_answered < 20 || multi_parallel == 0 ||
-        pulses < 8 || finishes < 4)
+        pulses < 8 || finishes < 4 || seen_update_entry == 0 || seen_update_finish == 0 ||
+        seen_update_flip == 0 || seen_update_set == 0 || seen_update_start == 0)
       fail("a required case was never reached");
 
     if (errors != 0) $fatal(1, "%0d errors", errors);

@@ -38,3 +38,13 @@ decode_clear_race_SRCS  := rtl/pkg/epm_pkg.sv rtl/common/epm_fifo.sv rtl/common/
                            rtl/decode/epm_dram_map.sv rtl/decode/epm_clear_engine.sv \
                            rtl/qos/epm_qos_hold.sv $(TB_UTIL) dv/unit/decode/tb_epm_clear_race.sv
 decode_clear_race_FLAGS := -GCLEAR_REGIONS=16
+
+# Host writes whose extent read falls in the cycle of an Add, a Release or a
+# Reassign, through the extent manager and a decoder
+UNIT_TESTS += decode_release_race
+decode_release_race_TOP  := tb_epm_release_race
+decode_release_race_SRCS := rtl/pkg/epm_pkg.sv rtl/common/epm_fifo.sv rtl/common/epm_pick_first.sv \
+                            rtl/common/epm_rr_arb.sv rtl/decode/epm_decode_pkg.sv \
+                            rtl/decode/epm_dram_map.sv rtl/decode/epm_clear_engine.sv \
+                            rtl/decode/epm_extent_mgr.sv rtl/decode/epm_addr_decode.sv $(TB_UTIL) \
+                            dv/unit/decode/tb_epm_release_race.sv
