@@ -145,9 +145,8 @@ module epm_clear_engine
       demand_r     <= '0;
       demand_new_r <= 1'b0;
     end else begin
-      demand_r <= i_demand;
-      demand_new_r <= i_demand.valid && !(demand_r.valid &&
-          (demand_r.extent == i_demand.extent) && (demand_r.region == i_demand.region));
+      demand_r     <= i_demand;
+      demand_new_r <= demand_arrives;
     end
   end
 
@@ -156,8 +155,13 @@ module epm_clear_engine
   // ---- Map reads ----
   // The map bits of a demand are read in its arrival cycle and travel with
   // it, and the background walk reads the bit of the region it goes to next.
-  // Both reads are write-first, so a region completion or a slot start in the
-  // read's cycle is forwarded into the read register.
+  // Both share one read of every map, the demand first, and both are
+  // write-first, so a region completion or a slot start in the read's cycle
+  // is forwarded into the read register.
+  logic                   demand_arrives;
+  logic [   REGION_W-1:0] read_region;
+  logic [CLEAR_SLOTS-1:0] read_bits;
+  logic [   REGION_W-1:0] walk_region;
   logic [CLEAR_SLOTS-1:0] demand_bits;
   logic [CLEAR_SLOTS-1:0] demand_bits_r;
   logic [CLEAR_SLOTS-1:0] pend_bits_r;
@@ -168,12 +172,14 @@ module epm_clear_engine
     return (bit_in || (set && same_region)) && !start;
   endfunction
 
+  assign demand_arrives = i_demand.valid && !(demand_r.valid &&
+      (demand_r.extent == i_demand.extent) && (demand_r.region == i_demand.region));
+  assign read_region = demand_arrives ? i_demand.region : walk_region;
+
   for (genvar slot = 0; slot < CLEAR_SLOTS; slot++) begin : g_demand_read
+    assign read_bits[slot] = map_r[slot][read_region];
     assign demand_bits[slot] = forward_bit(
-        map_r[slot][i_demand.region],
-        region_set[slot],
-        slot_start[slot],
-        head.region == i_demand.region
+        read_bits[slot], region_set[slot], slot_start[slot], head.region == i_demand.region
     );
     assign current_bits_fwd[slot] = forward_bit(
         current_bits[slot], region_set[slot], slot_start[slot], head.region == current.region
@@ -314,7 +320,6 @@ module epm_clear_engine
   logic                        walk_valid;
   logic                        walk_keep;
   epm_slot_t                   walk_slot;
-  logic      [   REGION_W-1:0] walk_region;
   logic                        walk_held;
   logic                        walk_read;
   logic                        walk_step;
@@ -354,10 +359,7 @@ module epm_clear_engine
   end
 
   assign next_bit = forward_bit(
-      map_r[walk_slot][walk_region],
-      region_set[walk_slot],
-      slot_start[walk_slot],
-      head.region == walk_region
+      read_bits[walk_slot], region_set[walk_slot], slot_start[walk_slot], head.region == walk_region
   );
 
   always_ff @(posedge i_clk) begin
@@ -367,7 +369,7 @@ module epm_clear_engine
       next_region_read_r <= '0;
       next_bit_r         <= 1'b0;
     end else begin
-      next_read_r        <= walk_valid;
+      next_read_r        <= walk_valid && !demand_arrives;
       next_slot_r        <= walk_slot;
       next_region_read_r <= walk_region;
       next_bit_r         <= next_bit;
