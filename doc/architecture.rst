@@ -124,22 +124,19 @@ the tracker or the admission pipeline and fewer than 8 writes, so that it fills
 idle capacity without starting a write drain.
 
 The clear engine in the extent manager holds the four clear slots with their
-region maps, one group walk and four demand walks, and sends at most one zero
-write a cycle. A region holds one bank group of each subchannel, so the zero
-writes of a single region follow each other at tCCD_L_WR and a subchannel
-clears one region in about 3,000 cycles. The group walk therefore takes the
-next eight regions of a slot together and keeps a mask of those still to be
-written. Regions already cleared or held by a demand walk are left out of the
-mask. Each pass writes two lines of one row per subchannel to every region in
-the mask, so consecutive pairs of writes to a subchannel go to different bank
-groups. The second write of a pair is queued while the first issues, which
-keeps the scheduler from closing the row by auto-precharge after every write.
+region maps, one background walk and four demand walks, and sends at most one
+zero write a cycle. A region holds one row in one bank of every bank group of
+every subchannel. Its zero writes turn over the subchannels and then the bank
+groups (interface specification, section 3.3), so a single region is written at
+one write a cycle without meeting tCCD_L. The background walk therefore takes the
+regions of a slot one at a time in ascending order. It reads the map bit of the
+region it goes to next a cycle ahead, and passes over a region that is cleared or
+held by a demand walk.
 
-Demand walks go ahead of the group walk and take turns write by write, so up to
-four demanded regions are cleared at once. A demand for a region in the group
-mask takes the region out of the mask, and its demand walk goes on from the
-region's own position in the pass, as the interface specification gives in
-section 3.3. A demand walk keeps its region until the last write has been
+Demand walks go ahead of the background walk and take turns write by write, so up
+to four demanded regions are cleared at once. A demand for the region the
+background walk is writing takes that region over from its next unsent write,
+and the background walk moves on. A demand walk keeps its region until the last write has been
 admitted, because only then is the map bit set. The QoS unit raises the demand
 of one parked write at a time and moves to the next waiting park after four
 cycles, and each park is released by the done event of its own region,
@@ -152,15 +149,31 @@ finds every walk busy waits in the engine until a walk is free or the next
 demand arrives, and in the second case it comes back on the next turn of its
 park.
 
-A demand is checked against the walks and maps of the cycle in which it is
-resolved. It starts a walk only when its region is uncleared, held by no
-demand walk, and either in the group mask or in a group the group walk has not
-started. A demand for a cleared region, or for an extent with no clear slot, is
-answered with a done event. A demand for a region held by a demand walk, or
-passed by the group walk and no longer in its mask, is dropped, because the
-last write of the walk that holds it will send the region's done event. The
-second case covers a region whose last zero write the group walk has sent but
-whose admission has not yet been reported.
+A demand is checked against the walks of the cycle in which it is resolved and
+against the map bits read in the cycle it arrived. It starts a walk only when its
+region is uncleared, held by no demand walk, and either being written by the
+background walk or not yet reached by it. A demand for a cleared region, or for
+an extent with no clear slot, is answered with a done event. A demand for a
+region held by a demand walk, or passed by the background walk, is dropped,
+because the last write of the walk that holds it will send the region's done
+event. The second case covers a region whose last zero write the background walk
+has sent but whose admission has not yet been reported.
+
+The extent table and the clear maps are read through registers at every user.
+Each read is write-first. The update port of the extent manager (``o_update``)
+carries the writes of every cycle (a table entry written by a command, a finished
+clear, a drain epoch flip, a slot start that empties a map and a region
+completion), and a reader forwards those that match its address into its read
+register. The decoders launch the table and map reads from stage 1 with the
+extent index of the range match and the region bits of the host address, so
+stage 2 keeps its cycle. A request whose table read was launched in the cycle of
+an epoch flip reaches the pool one cycle after the pool marked the requests of
+the extent, so the decoder marks it stale itself. The clear engine shares one
+read of each map between an arriving demand and the background walk, the demand
+first, and a demand carries its map bits while it waits. Without the forwarding,
+a demand raised in the cycle its region completes would start a second clear
+that zeroes a write admitted after the completion, and a write decoded in the
+cycle of a Release would pass as Active.
 
 Parks are released by done events, not by the map bit. A write decoded against
 the map of an earlier cycle can reach its queue head after the done event of
