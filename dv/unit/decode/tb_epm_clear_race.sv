@@ -150,6 +150,14 @@ module tb_epm_clear_race
   int last_bg_region;
   int last_open_at = -100;
 
+  // Demand to completion, against the limit of 4,096 cycles for the region
+  // and for each other demanded region open when the demand was raised
+  localparam int DEMAND_REGION_LIMIT = 4096;
+  int demand_first_at[CLEAR_REGIONS];
+  int demand_others[CLEAR_REGIONS];
+  int demand_waits = 0;
+  int demand_wait_max = 0;
+
   typedef struct {
     int region;
     int k;
@@ -327,6 +335,34 @@ module tb_epm_clear_race
     handed.push_back(w);
   endtask
 
+  task automatic note_demand(int region);
+    if (use_hold || demand_first_at[region] >= 0 || admitted[region] == LINES) return;
+    demand_first_at[region] = cycle;
+    demand_others[region]   = 0;
+    for (int r = 0; r < CLEAR_REGIONS; r++) begin
+      if (r != region && demand_first_at[r] >= 0 && admitted[r] < LINES) demand_others[region]++;
+    end
+  endtask
+
+  task automatic check_demand_wait(int region);
+    int waited;
+    int limit;
+    if (demand_first_at[region] < 0) return;
+    waited = cycle - demand_first_at[region];
+    limit  = DEMAND_REGION_LIMIT * (demand_others[region] + 1);
+    demand_waits++;
+    if (waited > demand_wait_max) demand_wait_max = waited;
+    if (waited > limit)
+      fail($sformatf(
+           "cycle %0d: region %0d cleared %0d cycles after its demand, limit %0d with %0d other demanded regions",
+           cycle,
+           region,
+           waited,
+           limit,
+           demand_others[region]
+           ));
+  endtask
+
   task automatic plan_demand(int from, int length, int region);
     demand_plan_t p;
     p.from   = from;
@@ -367,7 +403,10 @@ module tb_epm_clear_race
       if (handed[0].ready_at <= cycle) begin
         clr_admitted = 1'b1;
         admitted[handed[0].region]++;
-        if (admitted[handed[0].region] == LINES) completed_at[handed[0].region] = cycle;
+        if (admitted[handed[0].region] == LINES) begin
+          completed_at[handed[0].region] = cycle;
+          check_demand_wait(handed[0].region);
+        end
         void'(handed.pop_front());
       end
     end
@@ -381,6 +420,7 @@ module tb_epm_clear_race
         tb_demand.valid  = 1'b1;
         tb_demand.extent = epm_extent_id_t'(clear_extent_id);
         tb_demand.region = REGION_W'(demand_plan[i].region);
+        note_demand(demand_plan[i].region);
         break;
       end
     end
@@ -544,11 +584,12 @@ module tb_epm_clear_race
     clear_slot      = slot;
     clear_extent_id = 64 + trial;
     for (int r = 0; r < CLEAR_REGIONS; r++) begin
-      next_k[r]        = 0;
-      admitted[r]      = 0;
-      completed_at[r]  = 1 << 30;
-      done_seen[r]     = 1'b0;
-      demand_walked[r] = 1'b0;
+      next_k[r]          = 0;
+      admitted[r]        = 0;
+      completed_at[r]    = 1 << 30;
+      demand_first_at[r] = -1;
+      done_seen[r]       = 1'b0;
+      demand_walked[r]   = 1'b0;
     end
     last_bg_region = -1;
     hold_region    = -1;
@@ -767,9 +808,13 @@ module tb_epm_clear_race
     $display("demand walks taking over the walked region at %0d write positions, %0d ahead of it",
              seen_resume_step.num(), seen_resume_after);
 
+    $display("demanded regions cleared: %0d, longest from demand to completion %0d cycles",
+             demand_waits, demand_wait_max);
+
     if (only != "") $fatal(1, "only the %s trials ran", only);
     check_stimulus("race trials with four demand walks busy", seen_busy_four, 6);
     check_stimulus("duplicate demands", seen_duplicate, 6);
+    check_stimulus("demanded regions timed to completion", demand_waits, 100);
     check_stimulus("demands between hand-off and admission", seen_window_inside, HOLD_WINDOW);
     check_stimulus("parks written after the done event", seen_park_late, 3);
     check_stimulus("parks written before the done event", seen_park_early, 3);
