@@ -231,6 +231,25 @@ begin
   undefine host[h].queue[host[h].queued];
 end;
 
+procedure drop_queued(h: Host; t: Tag);
+var found: boolean;
+begin
+  found := false;
+  for i: QLength do
+    if i < host[h].queued then
+      if host[h].queue[i] = t then
+        found := true;
+      end;
+      if found & i + 1 < host[h].queued then
+        host[h].queue[i] := host[h].queue[i + 1];
+      end;
+    end;
+  end;
+  assert found "stale request missing from its queue";
+  host[h].queued := host[h].queued - 1;
+  undefine host[h].queue[host[h].queued];
+end;
+
 procedure admit_write(h: Host; t: Tag);
 begin
   alias q: host[h].req[t] do
@@ -304,11 +323,24 @@ begin
   end;
 end;
 
+-- Every request of the extent still queued or held at the flip was decoded
+-- before the command. It is marked stale and refused, here at once.
 procedure flip();
 begin
   assert drained(1 - current) "epoch flipped onto a count that is not zero";
   current  := 1 - current;
   fw.phase := FW_DRAIN;
+  for h: Host do
+    for t: Tag do
+      if (host[h].req[t].phase = QUEUED | host[h].req[t].phase = HELD)
+         & host[h].req[t].ext = fw.ext then
+        if host[h].req[t].phase = QUEUED then
+          drop_queued(h, t);
+        end;
+        answer(h, t);
+      end;
+    end;
+  end;
 end;
 
 -- ---- Firmware commands ----
