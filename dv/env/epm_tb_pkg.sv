@@ -127,6 +127,91 @@ package epm_tb_pkg;
     return dram;
   endfunction
 
+  // Inverse of dline_dram: the device line of a burst on a subchannel
+  function automatic epm_dline_t dram_dline(input int sc, input epm_dram_addr_t dram);
+    epm_dline_t line;
+    line        = '0;
+    line[30:14] = dram.row;
+    line[13]    = dram.rank;
+    line[12:10] = dram.bg ^ dram.row[4:2];
+    line[9:8]   = dram.bank ^ dram.row[1:0];
+    line[7:4]   = dram.col[5:2];
+    line[3:2]   = 2'(sc);
+    line[1:0]   = dram.col[1:0];
+    return line;
+  endfunction
+
+  function automatic epm_dram_addr_t cmd_dram(input epm_phy_cmd_t cmd);
+    epm_dram_addr_t dram;
+    dram      = '0;
+    dram.rank = cmd.rank;
+    dram.bg   = cmd.bg;
+    dram.bank = cmd.bank;
+    dram.row  = cmd.row;
+    dram.col  = cmd.col;
+    return dram;
+  endfunction
+
+  // Lines of one subchannel in a 64 KB region, grouped by bank in the order
+  // in which the banks first appear and kept in address order within a bank.
+  // The hash takes its row bits from inside the region, so every extent
+  // gives the same table.
+  localparam int REGION_LINES = 1024;
+
+  class epm_region_banks;
+    epm_dram_addr_t bank_of[$];
+    int             lines[$];
+    int             first[$];
+    int             count[$];
+
+    function new(input int region, input int sc);
+      epm_dline_t     line;
+      epm_dram_addr_t dram;
+      bit             known;
+
+      // Banks in order of first appearance
+      for (int offset = 0; offset < REGION_LINES; offset++) begin
+        line = {EXTENT_W'(0), REGION_W'(region), 10'(offset)};
+        if (int'(dline_sc(line)) != sc) continue;
+        dram  = dline_dram(line);
+        known = 1'b0;
+        foreach (bank_of[index]) known |= same_bank(bank_of[index], dram);
+        if (!known) bank_of.push_back(dram);
+      end
+
+      // Lines of each bank
+      foreach (bank_of[index]) begin
+        first.push_back(lines.size());
+        for (int offset = 0; offset < REGION_LINES; offset++) begin
+          line = {EXTENT_W'(0), REGION_W'(region), 10'(offset)};
+          if (int'(dline_sc(line)) == sc && same_bank(bank_of[index], dline_dram(line))) begin
+            lines.push_back(offset);
+          end
+        end
+        count.push_back(lines.size() - first[index]);
+      end
+    endfunction
+
+    static function bit same_bank(input epm_dram_addr_t left, input epm_dram_addr_t right);
+      return left.rank == right.rank && left.bg == right.bg && left.bank == right.bank;
+    endfunction
+  endclass
+
+  epm_region_banks region_tables[int];
+
+  // Line offset within a region: bank number bank (modulo the banks the
+  // region holds on the subchannel), line number col of that bank
+  function automatic int region_line(input int region, input int sc, input int bank,
+                                     input int col);
+    int key;
+    epm_region_banks banks;
+    key = region * SUBCHANNELS + sc;
+    if (!region_tables.exists(key)) region_tables[key] = new(region, sc);
+    banks = region_tables[key];
+    bank  = bank % banks.first.size();
+    return banks.lines[banks.first[bank] + col % banks.count[bank]];
+  endfunction
+
   function automatic string dline_text(input epm_dline_t line);
     epm_dram_addr_t dram;
     dram = dline_dram(line);

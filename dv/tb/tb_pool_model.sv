@@ -89,6 +89,13 @@ module tb_pool_model;
     expect_true(dram.bg == 3'd7, "bank group hash");
     expect_true(dram.rank == 1'b0, "rank");
     expect_true(dram.row == 17'h1A545, "row");
+
+    // Inverse of the map over random lines
+    for (int trial = 0; trial < 1000; trial++) begin
+      dline = DLINE_W'({$urandom(), $urandom()});
+      expect_true(dram_dline(int'(dline_sc(dline)), dline_dram(dline)) == dline,
+                  $sformatf("inverse of the address map at line 0x%08h", dline));
+    end
   endtask
 
   task automatic check_decode();

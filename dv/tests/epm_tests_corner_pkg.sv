@@ -124,13 +124,11 @@ package epm_tests_corner_pkg;
     endfunction
 
     // ---- Addresses ----
-    // Line of a region on one subchannel; the two bank bits are XORed with
-    // the row's low bits by the hash
+    // Line col of the bank numbered bank_bits among the banks that a region
+    // holds on one subchannel, taken from the address map
     static function epm_haddr_t bank_line(input int region, input int sc, input int bank_bits,
                                           input int col);
-      int line;
-      line = ((bank_bits & 3) << 8) | (((col >> 2) & 15) << 4) | ((sc & 3) << 2) | (col & 3);
-      return haddr_make(UNIT_OWN, region, line);
+      return haddr_make(UNIT_OWN, region, region_line(region, sc, bank_bits, col));
     endfunction
 
     function epm_dram_addr_t own_dram(input int host, input epm_haddr_t addr);
@@ -2071,16 +2069,7 @@ package epm_tests_corner_pkg;
     endtask
 
     static function epm_dline_t dline_of(input int sc, input epm_phy_cmd_t cmd);
-      epm_dline_t line;
-      line        = '0;
-      line[30:14] = cmd.row;
-      line[13]    = cmd.rank;
-      line[12:10] = cmd.bg ^ cmd.row[4:2];
-      line[9:8]   = cmd.bank ^ cmd.row[1:0];
-      line[7:4]   = cmd.col[5:2];
-      line[3:2]   = 2'(sc);
-      line[1:0]   = cmd.col[1:0];
-      return line;
+      return dram_dline(sc, cmd_dram(cmd));
     endfunction
 
     // Index of the first RD of a line at or after a position of the log

@@ -1727,16 +1727,17 @@ package epm_tests_feature_pkg;
     endfunction
 
     // ---- Addresses ----
-    // Row k of the bank lies in region {k, 1, bank group ^ k[4:2]}, and the
-    // bank bits cancel the hash of the row's low bits.
+    // Row k of the extent in bank 0 of the watched bank group
     function epm_haddr_t row_line(input int row, input int col);
-      int region;
-      region = (row << 4) | (RANK << 3) | (GROUP ^ ((row >> 2) & 7));
-      return bank_line(region, SC, row & 3, col);
-    endfunction
-
-    function int region_of(input int row);
-      return (row << 4) | (RANK << 3) | (GROUP ^ ((row >> 2) & 7));
+      epm_dram_addr_t dram;
+      epm_dline_t     dline;
+      dram      = '0;
+      dram.rank = 1'(RANK);
+      dram.bg   = BG_W'(GROUP);
+      dram.row  = {epm_extent_id_t'(own_extent(mem(0))), 8'(row)};
+      dram.col  = COL_W'(col);
+      dline     = dram_dline(SC, dram);
+      return haddr_make(UNIT_OWN, int'(dline_region(dline)), int'(dline[9:0]));
     endfunction
 
     // ---- Page timeout ----
@@ -2037,6 +2038,7 @@ package epm_tests_feature_pkg;
       int regions[$];
       int row;
       int previous;
+      int region;
       epm_dram_addr_t dram;
       early_write(REG_PAGE, {15'h0, 1'(adaptive), 8'(page_max), 8'(page_min)});
       use_queues();
@@ -2056,7 +2058,10 @@ package epm_tests_feature_pkg;
           $fatal(1, "row %0d of the page test is not in the watched bank: %s", k,
                  dline_text(own_dline(mem(0), row_line(FIRST_ROW + k, 5))));
         end
-        regions.push_back(region_of(FIRST_ROW + k));
+        for (int col = 0; col < 64; col++) begin
+          region = int'(dline_region(own_dline(mem(0), row_line(FIRST_ROW + k, col))));
+          if (!(region inside {regions})) regions.push_back(region);
+        end
       end
       clear_regions(mem(0), regions);
       env.wait_cycles(1500);

@@ -71,11 +71,9 @@ package epm_tests_perf_pkg;
 
     // Inverse of the device address map for a RD or WR
     static function int key_of(input epm_phy_cmd_t cmd);
-      logic [EXTENT_W-1:0] extent;
-      logic [REGION_W-1:0] region;
-      extent = cmd.row[ROW_W-1-:EXTENT_W];
-      region = {cmd.row[7:0], cmd.rank, cmd.bg ^ cmd.row[4:2]};
-      return region_key(int'(extent), int'(region));
+      epm_dline_t line;
+      line = dram_dline(0, cmd_dram(cmd));
+      return region_key(int'(dline_extent(line)), int'(dline_region(line)));
     endfunction
 
     function void mark(input int extent, input int first, input int count);
@@ -879,11 +877,10 @@ package epm_tests_perf_pkg;
     // Write number within its region, from the address map and the zero
     // write order of the specification
     static function int clear_k(input epm_phy_cmd_t cmd, input int sc);
+      epm_dline_t  dline;
       logic [15:6] line;
-      line[15:14] = cmd.bank ^ cmd.row[1:0];
-      line[13:10] = cmd.col[5:2];
-      line[9:8]   = 2'(sc);
-      line[7:6]   = cmd.col[1:0];
+      dline = dram_dline(sc, cmd_dram(cmd));
+      line  = dline[9:0];
       return int'({line[15:10], line[7], line[9:8], line[6]});
     endfunction
 
