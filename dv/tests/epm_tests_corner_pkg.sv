@@ -1489,12 +1489,13 @@ package epm_tests_corner_pkg;
   // Scheduler: read and write age caps
   // ==========================================================================
 
-  // Section 12.4 bounds an aged request by T_AGE cycles from the moment it
-  // became aged, only while it is the only aged request of its subchannel and
-  // refresh is off. The row-miss read comes from a second host, so that no
-  // request of its own queue stands ahead of it and it enters its queue within
-  // QUEUE_ENTRY_CYCLES plus one grant to the stream's host. The stream keeps
-  // few enough reads in flight that none of them ages while the miss waits.
+  // Section 12.4 bounds an aged request by T_AGE + T_DIR cycles from the
+  // moment it became aged, only while it is the only aged request of its
+  // subchannel and refresh is off. The row-miss read comes from a second
+  // host, so that no request of its own queue stands ahead of it and it
+  // enters its queue within QUEUE_ENTRY_CYCLES plus one grant to the
+  // stream's host. The stream keeps few enough reads in flight that none of
+  // them ages while the miss waits.
   // An earlier version sent the miss behind the stream in the stream's own
   // queue and timed it from its message to its response, which the section
   // does not bound. With refresh on the section gives no bound, and the run
@@ -1533,7 +1534,8 @@ package epm_tests_corner_pkg;
       longest = int'(timing.t_ras);
       if (int'(timing.t_rtp) > longest) longest = int'(timing.t_rtp);
       if (int'(timing.cwl) + 8 + int'(timing.t_wr) > longest) longest = int'(timing.cwl) + 8 + int'(timing.t_wr);
-      return (longest + int'(timing.t_rp) + int'(timing.t_rcd) + int'(timing.t_faw) + 3) / 4 + 24;
+      return (longest + int'(timing.t_rp) + int'(timing.t_rcd) + int'(timing.t_faw) + 3) / 4 + 24 +
+             (int'(timing.cwl) + 8 + int'(timing.t_wtr_l) + 3) / 4 + 20;
     endfunction
 
     // First command of a kind to a line at or after a time
@@ -1582,7 +1584,7 @@ package epm_tests_corner_pkg;
       latency = (issue - victim.sent) / CORE_PERIOD_PS;
       epm_log::info($sformatf("row-miss read behind row hits: RD %.1f cycles after its message, response after %.1f; bound %0s",
                               latency, (victim.answered - victim.sent) / CORE_PERIOD_PS,
-                              bounded ? $sformatf("%0d (entry %0d, RD_AGE_CAP %0d, T_AGE %0d)",
+                              bounded ? $sformatf("%0d (entry %0d, RD_AGE_CAP %0d, T_AGE + T_DIR %0d)",
                                                   ENTRY_CYCLES + read_cap + bound, ENTRY_CYCLES,
                                                   read_cap, bound) :
                                         "none with refresh on"));
@@ -1605,7 +1607,7 @@ package epm_tests_corner_pkg;
                                  write_cap + bound + 50));
       end else begin
         latency = (issue - write.answered) / CORE_PERIOD_PS;
-        epm_log::info($sformatf("lone write issued %.1f cycles after its completion, WR_AGE_CAP %0d, T_AGE %0d",
+        epm_log::info($sformatf("lone write issued %.1f cycles after its completion, WR_AGE_CAP %0d, T_AGE + T_DIR %0d",
                                 latency, write_cap, bound));
         if (bounded && latency > real'(write_cap + bound)) begin
           epm_log::error($sformatf("aged write took %.1f cycles, bound %0d", latency,
@@ -1622,9 +1624,9 @@ package epm_tests_corner_pkg;
 
   // The stream keeps enough row hits to one bank in flight that each of them
   // waits past RD_AGE_CAP, so aged hits are queued all the time, and a read
-  // of another host misses the row. The bound taken is (A + 1) * T_AGE from
-  // the moment the miss became aged, with A the aged requests queued ahead of
-  // it. A is counted from above as the stream reads sent before the miss
+  // of another host misses the row. The bound taken is
+  // (A + 1) * (T_AGE + T_DIR) from the moment the miss became aged, with A
+  // the aged requests queued ahead of it. A is counted from above as the stream reads sent before the miss
   // could have entered its queue whose RD came after it could have aged.
   // MIN_RATE 0 keeps aged zero writes out of subchannel 0.
   class epm_test_sched_age_hits extends epm_test_sched_age;
@@ -1704,7 +1706,7 @@ package epm_tests_corner_pkg;
       limit   = QUEUE_ENTRY_CYCLES + READ_CAP + (ahead + 1) * bound;
       issue   = first_cmd(CMD_RD, own_dram(mem(1), miss.addr), miss.sent);
       latency = (issue - miss.sent) / CORE_PERIOD_PS;
-      epm_log::info($sformatf("row miss behind aged row hits: RD %.1f cycles after its message, limit %0d (entry %0d, RD_AGE_CAP %0d, at most %0d aged ahead, T_AGE %0d); %0d of %0d hits waited past the cap",
+      epm_log::info($sformatf("row miss behind aged row hits: RD %.1f cycles after its message, limit %0d (entry %0d, RD_AGE_CAP %0d, at most %0d aged ahead, T_AGE + T_DIR %0d); %0d of %0d hits waited past the cap",
                               latency, limit, QUEUE_ENTRY_CYCLES, READ_CAP, ahead, bound, aged_hits,
                               hits.size()));
       if (aged_hits < hits.size() / 2) epm_log::error("fewer than half of the row hits reached the age cap");
