@@ -117,11 +117,13 @@ package epm_tb_pkg;
     return line[21:10];
   endfunction
 
+  // The bank group sits directly above the subchannel, so consecutive
+  // 256-byte granules of one subchannel rotate over the bank groups.
   function automatic epm_dram_addr_t dline_dram(input epm_dline_t line);
     epm_dram_addr_t dram;
-    dram.col  = {line[7:4], line[1:0]};
-    dram.bank = line[9:8] ^ line[15:14];
-    dram.bg   = line[12:10] ^ line[18:16];
+    dram.col  = {line[10:7], line[1:0]};
+    dram.bg   = line[6:4] ^ line[18:16];
+    dram.bank = line[12:11] ^ line[15:14];
     dram.rank = line[13];
     dram.row  = line[30:14];
     return dram;
@@ -133,9 +135,9 @@ package epm_tb_pkg;
     line        = '0;
     line[30:14] = dram.row;
     line[13]    = dram.rank;
-    line[12:10] = dram.bg ^ dram.row[4:2];
-    line[9:8]   = dram.bank ^ dram.row[1:0];
-    line[7:4]   = dram.col[5:2];
+    line[12:11] = dram.bank ^ dram.row[1:0];
+    line[10:7]  = dram.col[5:2];
+    line[6:4]   = dram.bg ^ dram.row[4:2];
     line[3:2]   = 2'(sc);
     line[1:0]   = dram.col[1:0];
     return line;

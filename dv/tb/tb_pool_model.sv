@@ -79,14 +79,14 @@ module tb_pool_model;
     expect_true(dline_extent(dline) == 9'h1A5, "extent field");
 
     // Device byte address bits, from the line address shifted by 6
-    // D = 0x1A5_4567FC0: sc D[9:8]=3, col {D[13:10],D[7:6]} = {1111,11},
-    // bank D[15:14]^D[21:20] = 01^01, bg D[18:16]^D[24:22] = 110^001,
+    // D = 0x1A5_4567FC0: sc D[9:8]=3, col {D[16:13],D[7:6]} = {0011,11},
+    // bank D[18:17]^D[21:20] = 11^01, bg D[12:10]^D[24:22] = 111^001,
     // rank D[19] = 0, row D[36:20] = 0x1A545
     dram = dline_dram(dline);
     expect_true(dline_sc(dline) == 2'd3, "subchannel");
-    expect_true(dram.col == 6'h3F, "column");
-    expect_true(dram.bank == 2'd0, "bank hash");
-    expect_true(dram.bg == 3'd7, "bank group hash");
+    expect_true(dram.col == 6'h0F, "column");
+    expect_true(dram.bank == 2'd2, "bank hash");
+    expect_true(dram.bg == 3'd6, "bank group hash");
     expect_true(dram.rank == 1'b0, "rank");
     expect_true(dram.row == 17'h1A545, "row");
 

@@ -881,13 +881,13 @@ package epm_tests_perf_pkg;
       logic [15:6] line;
       dline = dram_dline(sc, cmd_dram(cmd));
       line  = dline[9:0];
-      return int'({line[15:10], line[7], line[9:8], line[6]});
+      return int'({line[15:13], line[7:6], line[12:10], line[9:8]});
     endfunction
 
     static function int clear_line(input int k);
       logic [9:0] kk;
       kk = 10'(k);
-      return int'({kk[9:4], kk[2:1], kk[3], kk[0]});
+      return int'({kk[9:7], kk[4:2], kk[1:0], kk[6:5]});
     endfunction
 
     // Last zero write at the PHY interface
