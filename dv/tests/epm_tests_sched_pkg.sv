@@ -587,7 +587,9 @@ package epm_tests_sched_pkg;
   class epm_test_park_wait extends epm_sched_test;
     localparam int PARK_CYCLES  = 4096;
     localparam int IDLE_LIMIT   = 22;
-    localparam int STREAM_DEPTH = 24;
+    // Requests of each host queued or in flight, well above its credits and
+    // read entries, so that admission always finds one waiting
+    localparam int STREAM_DEPTH = 64;
     // Uncleared regions far above the background walk
     localparam int PARK_REGION  = 3000;
 

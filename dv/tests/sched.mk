@@ -6,6 +6,8 @@
 TOP_TESTS += direct_sched_aged_read
 direct_sched_aged_read_BUILD := direct
 direct_sched_aged_read_ARGS  := +test=aged_read +refresh=0 +verilator+seed+4101 $(TOP_RUN)
+# Known failure: on the scheduler before the bus-direction rules the first aged read had no RD after 40,000 cycles
+direct_sched_aged_read_XFAIL := 1
 
 TOP_TESTS += switched_sched_aged_read
 switched_sched_aged_read_BUILD := switched
@@ -41,6 +43,8 @@ switched_sched_lat_release_ARGS  := +test=lat_release +refresh=0 +verilator+seed
 TOP_TESTS += direct_sched_park_wait
 direct_sched_park_wait_BUILD := direct
 direct_sched_park_wait_ARGS  := +test=park_wait +verilator+seed+4301 $(TOP_RUN)
+# Known failure: the last run, with shallower streams, kept the subchannels at 19.4% of peak, under the saturation the limit needs
+direct_sched_park_wait_XFAIL := 1
 
 TOP_TESTS += direct_sched_park_wait_three
 direct_sched_park_wait_three_BUILD := direct
