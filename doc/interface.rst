@@ -319,8 +319,9 @@ outcome wherever requests meet on one line or resource.
    all clear slots busy
    Shadow commit during traffic                Each request is decoded wholly with the old or
                                                wholly with the new ranges
-   Host and scrub read one uncorrectable line  Host gets poison, both detections are counted
-                                               and the capture keeps the first (section 5.4)
+   Host and scrub read one uncorrectable line  Host gets poison, every detection is counted,
+                                               nothing is written back and the capture keeps
+                                               the first (section 5.6)
    Two hosts write one line                    Impossible, since a line belongs to one extent
                                                and an extent to one host
    ==========================================  ==================================================
@@ -355,10 +356,32 @@ capture and interrupts are described in the sections that follow.
    ==================================  ===============================  ==========  =========  =============
 
 The ECC code is a (40,32) Hsiao SEC-DED code per beat, with data in bits 31:0 and
-check bits in bits 39:32. All-zero data has all-zero check bits. A line whose
-beats all decode cleanly is returned as stored, a line with single-bit errors is
-corrected, and a line with any uncorrectable beat is returned with poison set and
-undefined data.
+check bits in bits 39:32. Check bit ``r`` is the even parity of the data bits
+whose column has bit ``r`` set, so all-zero data has all-zero check bits. The
+syndrome of a beat is its stored check bits XOR the check bits computed from its
+stored data. A single flipped data bit ``j`` gives the column of bit ``j`` as its
+syndrome, and a single flipped check bit ``r`` gives the syndrome ``1 << r``. A
+syndrome of zero is clean, a syndrome equal to a column is corrected, and every
+other syndrome is uncorrectable.
+
+The columns of the data bits are given below in hexadecimal. Each is a weight-3
+pattern rotated left by the bit's position within its byte, and every check bit
+covers exactly twelve data bits.
+
+.. table:: Check matrix columns of data bits 8m to 8m + 7
+
+   ===  ====  ====  ====  ====  ====  ====  ====  ====
+   m    +0    +1    +2    +3    +4    +5    +6    +7
+   ===  ====  ====  ====  ====  ====  ====  ====  ====
+   0    07    0E    1C    38    70    E0    C1    83
+   1    0B    16    2C    58    B0    61    C2    85
+   2    13    26    4C    98    31    62    C4    89
+   3    15    2A    54    A8    51    A2    45    8A
+   ===  ====  ====  ====  ====  ====  ====  ====  ====
+
+A line whose beats all decode cleanly is returned as stored, a line with
+single-bit errors is corrected, and a line with any uncorrectable beat is
+returned with poison set and undefined data.
 
 5.2 ECC Detections
 ------------------
@@ -419,8 +442,7 @@ zero.
    ==========  ================================================================
    CE, UE      ``SCRUB`` (1 for a scrub read, 0 for a host read), ``SC``,
                ``RANK``, ``BG``, ``BANK``, ``ROW`` and ``COL`` of the line,
-               ``SYNDROME`` of the lowest faulty beat, ``ENTRY`` (the tracker
-               entry of the read within its subchannel, 0 to 31)
+               ``SYNDROME`` of the lowest faulty beat
    Access      ``HOST``, and the host line address in ``FIRST_HA_LO`` and
                ``FIRST_HA_HI``. For an error found at admission the ``SC``,
                ``RANK``, ``BG``, ``BANK``, ``ROW`` and ``COL`` fields also hold
@@ -429,10 +451,8 @@ zero.
 
 When a host read and a scrub read of one line both make a detection, both are
 counted and the capture, if armed, keeps the one whose line left the data path
-first. Which one that is depends on the scheduler and is free. This holds when
-both reach an uncorrectable line in the same cycle: ``ERR_UE`` counts two,
-``ERR_SCRUB.UE`` counts one, the host gets poison and the scrubber writes nothing
-back.
+first. Which one that is depends on the scheduler and is free. The outcome when
+both reach an uncorrectable line together is given in section 5.6.
 
 Host and scrub reads of different lines on different subchannels can make UE
 detections in one cycle. Both are counted, and the capture takes the one of the
@@ -458,19 +478,41 @@ Active extent and the lines of cleared regions of a Clearing extent. It skips a
 Free or Draining extent whole, and a region of a Clearing extent that has not been
 cleared, without reading them and without spending a scrub interval.
 
-The walker has one line open at a time. It starts looking for its next line once
-``SCRUB_CTRL.INTERVAL`` core cycles have passed since it started looking for the
-previous one and the previous line has finished. The cycles are counted while
-``ENABLE`` is 0 as well and compared with the current ``INTERVAL``, so a walker
-enabled after a pause of at least ``INTERVAL`` cycles starts looking in the cycle
-after the write to ``SCRUB_CTRL``, and after a core reset it starts as soon as it is
-enabled. A line has finished when its
-read has returned and its write-back, if any, has been handed to admission. With no
-other traffic and every line owned, one scrub read is therefore handed to
-admission every ``INTERVAL`` cycles whenever ``INTERVAL`` exceeds the time one line
-takes. ``INTERVAL`` 0 acts as 1. Scrub requests are bandwidth class. ``SCRUB_RATE.MIN_RATE`` is the number of
-scrub grants per 1,024 cycles below which a waiting scrub request is raised above
-the bandwidth class at admission, and 0 never raises it.
+The walker has one line open at a time. A line is open from the cycle in which its
+scrub read is handed to admission until the read has returned and its write-back,
+if any, has been handed to admission. A scrub request is handed to admission in
+the cycle in which the walker presents it, because admission keeps a queue for
+it. Once the open line has finished, the walker looks for the next owned line,
+which takes two core cycles for each line, region or extent it looks up, and then
+holds that line until the scrub interval ends. A held line is looked up again every
+cycle, and the walker moves on if it stops being owned.
+
+The scrub interval ends ``SCRUB_CTRL.INTERVAL`` core cycles after the cycle in
+which the previous scrub read was handed to admission. ``INTERVAL`` 0 acts as 1.
+The interval is counted while ``ENABLE`` is 0 as well, and a write of a new
+``INTERVAL`` applies to the interval under way. After a core reset the interval
+counts as ended. The walker presents its next scrub read in the first cycle in
+which all of the following hold:
+
+#. ``ENABLE`` is 1,
+#. the previous line has finished,
+#. the walker has found the next owned line, and
+#. the scrub interval has ended.
+
+The walker looks for lines only while ``ENABLE`` is 1. With the next line owned,
+a walker enabled after a core reset, or after a pause in which the interval has
+ended, hands its read to admission in cycle ``c + 4``, where ``c`` is the access
+phase of the APB write that sets ``ENABLE``. While it stays enabled with no other traffic
+and every line owned, each scrub read is handed to admission exactly ``INTERVAL``
+cycles after the one before, provided the previous line finishes at least three
+cycles before the interval ends. On an idle block with refresh disabled, the delay
+from hand-off to the scrub read's RD at the PHY interface is the same for every
+scrub read that finds its bank closed, so consecutive scrub RDs are then also
+``INTERVAL`` cycles apart.
+
+Scrub requests are bandwidth class. ``SCRUB_RATE.MIN_RATE`` is the number of scrub
+grants per 1,024 cycles below which a waiting scrub request is raised above the
+bandwidth class at admission, and 0 never raises it.
 
 A scrub read that finds only correctable beats is followed by a write-back of the
 corrected line. A line with an uncorrectable beat is not written back. The
@@ -480,8 +522,36 @@ or Clearing, or its region has not been cleared). A host or clear write admitted
 in cycle c therefore drops a write-back that reaches stage B in cycle c + 1 or
 later, although the write's entry is allocated only in cycle c + 1. A scrub read
 that reaches admission after its line stopped being owned is served by zero
-fill, so it makes no DRAM access and no detection. A scrub write therefore never lands in a Free,
-Draining or uncleared line.
+fill, so it makes no DRAM access and no detection. A scrub write therefore never
+lands in a Free, Draining or uncleared line.
+
+A host read and the scrubber reach one uncorrectable line together when a host
+read of the line is in flight (from its arrival at the host port to its response)
+in the cycle in which the scrub read of the line is handed to admission. They may
+then be admitted in either order, and the outcome is the same. Every read of the
+line that fetches it from the DRAM makes its own UE detection. With ``n`` such host
+reads, the outcome is as given below.
+
+.. table:: Host and scrub read of one uncorrectable line
+
+   ===================  ============================================================
+   Item                 Outcome
+   ===================  ============================================================
+   Host response        Status OK and ``poison`` set for every host read, with
+                        undefined data
+   ``ERR_UE``           Counts ``n + 1``
+   ``ERR_SCRUB.UE``     Counts 1
+   ``ERR_CE``           Unchanged
+   Write-back           None, no WR to the line at the PHY interface
+   First-error capture  If armed, takes the detection whose line left the data path
+                        first, which is free. ``KIND`` is UE, the DRAM address
+                        fields hold the line and ``SYNDROME`` is that of the lowest
+                        faulty beat, so only ``SCRUB`` is free
+   Interrupt            ``INT_STATUS.UE`` set
+   ===================  ============================================================
+
+A host read of the line that is served from the write buffer makes no detection
+and is not one of the ``n``.
 
 6 Extent Commands
 =================
@@ -626,14 +696,37 @@ urgent, a refresh is skipped for a bank index where a latency-class read waits,
 and a latency-class read to its banks cancels it. One window before the limit it
 becomes urgent, after which it blocks every ACT to its banks and is never
 cancelled. Owed refreshes never exceed ``POSTPONE_MAX`` per rank (all-bank mode)
-or per bank index (same-bank mode). The DRAM's own limits are 4 windows in normal
-refresh mode and 8 in fine-granularity mode.
+or per bank index (same-bank mode), provided ``T_REFI`` is at least the least value
+given below. The DRAM's own limits are 4 windows in normal refresh mode and 8 in
+fine-granularity mode.
 
 A refresh is urgent once the owed count reaches ``POSTPONE_MAX - 1``, and
 ``POSTPONE_MAX`` must be at least 1. In same-bank mode one credit is paid by a
 round of four REFsb, one per bank index in any order. A latency-class read that
 arrives in the cycle a refresh issues waits for that refresh. Refreshes issued by
 firmware earn no credit.
+
+The owed limit holds only when every window has room for the refreshes that fall
+due in it. The engine requests one refresh at a time for both ranks of its
+subchannel and leaves one idle core cycle between two requests. With ``S`` the
+longest time in core cycles from a refresh turning urgent to its issue, a window
+must be at least ``8 (S + 1)`` core cycles in same-bank mode (two ranks of four
+REFsb) and ``2 (S + 1)`` in all-bank mode. The window is ``T_REFI / 2`` DRAM clocks
+while the flag is set, so the least ``T_REFI`` for which the owed limit holds is
+given below.
+
+.. table:: Least T_REFI for the owed limit
+
+   ==============  ================  ==========================================
+   Mode            Least ``T_REFI``  At ``S`` = 4 (refresh proof)
+   ==============  ================  ==========================================
+   Same-bank       ``64 (S + 1)``    320 DRAM clocks
+   All-bank        ``16 (S + 1)``    80 DRAM clocks
+   ==============  ================  ==========================================
+
+``S`` depends on the DRAM timings and on the banks open when the refresh turns
+urgent. The reset ``T_REFI`` of 4,680 clocks leaves room for ``S`` up to 72 core
+cycles in same-bank mode.
 
 The firmware command queue of each subchannel holds up to 16 commands (MRW, MPC,
 PREab, REFab and a timed wait) and runs them in order. A command leaves the queue
@@ -767,7 +860,6 @@ Timing registers must be written while ``CTRL.ENABLE`` is 0.
    \                        HOST         19:16   0         RO
    \                        SYNDROME     31:24   0         RO
    0x0534   FIRST_RC        ROW          16:0    0         RO
-   \                        ENTRY        21:17   0         RO, tracker entry of an ECC detection
    \                        COL          29:24   0         RO
    0x0538   FIRST_HA_LO     ADDR         31:0    0         RO, host line address bits 31:0 (access)
    0x053C   FIRST_HA_HI     ADDR         9:0     0         RO, host line address bits 41:32
@@ -847,9 +939,12 @@ the lane read zero. Lanes past the last one of the build are unmapped. After a c
 reset or a write to ``HIST_CLEAR`` the bins are zeroed two per cycle (8 cycles in
 the direct build, 128 in the switched build). From then on every bin counts only
 samples that arrive after the cycle of the write. Samples that arrive in the 8 or
-128 cycles after it may be lost, and every later sample is counted. An APB read of
-a lane's histogram holds that lane's samples for one cycle in a queue of four, and
-a sample that finds the queue full is lost.
+128 cycles after it may be lost, and every later sample is counted. An APB read
+never delays or drops a sample, so outside those cycles every sample is counted
+whatever the APB traffic. A read returns its bin as it stood in one cycle. It
+includes every read whose response entered the response FIFO at least eight core
+cycles before the first cycle of the access phase, and none that entered after
+that cycle.
 
 10 Clocks and Resets
 ====================
