@@ -984,6 +984,34 @@ flight when either reset began gets a response, and the block is left as after a
 core reset alone. A message sent while either domain of its port is in reset is
 dropped without a response and changes no tag state.
 
+Requests and responses cross between the host clock and the core clock through a
+FIFO with two synchronizer stages on the reading side. The latency of each
+direction is given below in clock edges, with the equivalent interval at the
+stated clocks. Edges of the two clocks that fall at the same time count as
+distinct, with the host edge first for a request and the core edge first for a
+response. A checker of the load hint (section 12.3) or of the latency histogram
+(section 9.6) uses these figures to place a host-visible event in a core cycle.
+
+.. table:: Crossing latency between the host ports and the core
+
+   =========  ===========================  =========================================  ==================
+   Direction  From                         To                                         Interval
+   =========  ===========================  =========================================  ==================
+   Request    Host edge that samples       Core cycle in which the request is         5.2 to 6.2 core
+              ``i_req_valid`` (``H``)      written into the ingress pool, which       cycles after ``H``
+                                           begins at the fifth core edge after the
+                                           first host edge after ``H``
+   Response   Core edge that ends the      Host cycle in which ``o_rsp_valid`` is     2.4 to 3.6 core
+              cycle in which the response  high, which begins at the third host edge  cycles after ``E``
+              enters the response FIFO     after ``E``
+              (``E``)
+   =========  ===========================  =========================================  ==================
+
+The request figure holds for every request, because the core side takes one
+request per lane every core cycle. The response figure holds for a response that
+finds no earlier response of its lane still in the crossing, and every response
+ahead of it adds one host cycle.
+
 11 Measured Targets
 ===================
 
