@@ -987,9 +987,8 @@ dropped without a response and changes no tag state.
 Requests and responses cross between the host clock and the core clock through a
 FIFO with two synchronizer stages on the reading side. The latency of each
 direction is given below in clock edges, with the equivalent interval at the
-stated clocks. Edges of the two clocks that fall at the same time count as
-distinct, with the host edge first for a request and the core edge first for a
-response. A checker of the load hint (section 12.3) or of the latency histogram
+stated clocks. An edge of the reading clock that falls at the same time as the
+writing edge does not count as after it. A checker of the load hint (section 12.3) or of the latency histogram
 (section 9.6) uses these figures to place a host-visible event in a core cycle.
 
 .. table:: Crossing latency between the host ports and the core
