@@ -20,7 +20,6 @@ module epm_hist
     output logic            [ WIDTH-1:0] o_apb_data
 );
 
-  localparam int SAMPLE_DEPTH = 4;
   localparam int BIN_W = $clog2(BINS);
 
   // ---- Bin of a sample ----
@@ -40,28 +39,23 @@ module epm_hist
     assign sample_addr = bin;
   end
 
-  // ---- Sample queue ----
-  // The APB read takes the RAM read port first; samples wait here meanwhile.
-  logic                              queue_full;
-  logic                              queue_empty;
-  logic [                ADDR_W-1:0] queue_addr;
-  logic                              queue_pop;
-  logic [$clog2(SAMPLE_DEPTH+1)-1:0] queue_count;
+  // ---- Sample register ----
+  logic              sample_valid_r;
+  logic [ADDR_W-1:0] sample_addr_r;
 
-  epm_fifo #(
-      .WIDTH(ADDR_W),
-      .DEPTH(SAMPLE_DEPTH)
-  ) u_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (i_sample.valid && !queue_full),
-      .i_data (sample_addr),
-      .o_full (queue_full),
-      .i_pop  (queue_pop),
-      .o_data (queue_addr),
-      .o_empty(queue_empty),
-      .o_count(queue_count)
-  );
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sample_valid_r <= 1'b0;
+    end else begin
+      sample_valid_r <= i_sample.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_sample.valid) begin
+      sample_addr_r <= sample_addr;
+    end
+  end
 
   // ---- Line layout ----
   // Two bins share one RAM line and every write covers the whole line. A
@@ -92,9 +86,7 @@ module epm_hist
 
   // ---- Read-modify-write ----
   logic                   sample_read;
-  logic                   rd_en;
-  logic [     ADDR_W-1:0] rd_addr;
-  logic                   rd_half_r;
+  logic                   apb_half_r;
   logic                   update_r;
   logic [LINE_ADDR_W-1:0] update_addr_r;
   logic                   update_half_r;
@@ -102,6 +94,7 @@ module epm_hist
   logic [LINE_ADDR_W-1:0] last_addr_r;
   logic [     LINE_W-1:0] last_data_r;
   logic [     LINE_W-1:0] ram_data;
+  logic [     LINE_W-1:0] apb_line;
   logic [     LINE_W-1:0] current;
   logic [      WIDTH-1:0] current_bin;
   logic [      WIDTH-1:0] incremented;
@@ -109,12 +102,9 @@ module epm_hist
   logic [LINE_ADDR_W-1:0] wr_addr;
   logic [     LINE_W-1:0] wr_data;
 
-  // The queue is emptied during the clear walk, which is longer than the
-  // queue, so that no sample from before the clear is counted after it.
-  assign queue_pop   = !queue_empty && (clearing_r || !i_apb_read);
-  assign sample_read = queue_pop && !clearing_r;
-  assign rd_en       = i_apb_read || sample_read;
-  assign rd_addr     = i_apb_read ? i_apb_addr : queue_addr;
+  // Samples are dropped during the clear walk, so that none from before the
+  // clear is counted after it.
+  assign sample_read = sample_valid_r && !clearing_r;
 
   // Forward the line written last cycle, which the RAM read missed
   assign current     = (last_wr_r && (last_addr_r == update_addr_r)) ? last_data_r : ram_data;
@@ -141,7 +131,7 @@ module epm_hist
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rd_half_r     <= 1'b0;
+      apb_half_r    <= 1'b0;
       update_r      <= 1'b0;
       update_addr_r <= '0;
       update_half_r <= 1'b0;
@@ -149,18 +139,22 @@ module epm_hist
       last_addr_r   <= '0;
       last_data_r   <= '0;
     end else begin
-      if (rd_en) begin
-        rd_half_r <= rd_addr[0];
+      if (i_apb_read) begin
+        apb_half_r <= i_apb_addr[0];
       end
       update_r      <= sample_read;
-      update_addr_r <= queue_addr[ADDR_W-1:1];
-      update_half_r <= queue_addr[0];
+      update_addr_r <= sample_addr_r[ADDR_W-1:1];
+      update_half_r <= sample_addr_r[0];
       last_wr_r     <= wr_en;
       last_addr_r   <= wr_addr;
       last_data_r   <= wr_data;
     end
   end
 
+  // ---- Bin RAMs ----
+  // Two copies take every write, one read by the updates and one by APB, so
+  // that an APB read never takes a cycle from a lane that sends a sample
+  // every cycle.
   epm_ram_1r1w #(
       .WIDTH(LINE_W),
       .DEPTH(LINES)
@@ -169,27 +163,37 @@ module epm_hist
       .i_wr_en  (wr_en),
       .i_wr_addr(wr_addr),
       .i_wr_data(wr_data),
-      .i_rd_en  (rd_en),
-      .i_rd_addr(rd_addr[ADDR_W-1:1]),
+      .i_rd_en  (sample_read),
+      .i_rd_addr(sample_addr_r[ADDR_W-1:1]),
       .o_rd_data(ram_data)
   );
 
+  epm_ram_1r1w #(
+      .WIDTH(LINE_W),
+      .DEPTH(LINES)
+  ) u_apb_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (wr_en),
+      .i_wr_addr(wr_addr),
+      .i_wr_data(wr_data),
+      .i_rd_en  (i_apb_read),
+      .i_rd_addr(i_apb_addr[ADDR_W-1:1]),
+      .o_rd_data(apb_line)
+  );
+
   // The RAM output holds between reads, and so does the half select
-  assign o_apb_data = rd_half_r ? ram_data[LINE_W-1:WIDTH] : ram_data[WIDTH-1:0];
+  assign o_apb_data = apb_half_r ? apb_line[LINE_W-1:WIDTH] : apb_line[WIDTH-1:0];
 
   // ---- Assertions ----
 `ifndef SYNTHESIS
-  if (LINES < SAMPLE_DEPTH) begin : g_walk_too_short
-    $error("epm_hist: clear walk shorter than the sample queue");
-  end
-
   a_no_update_while_clearing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) clearing_r |-> !sample_read)
   else $error("epm_hist: sample update during the clear walk");
 
-  a_queue_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(queue_count) <= SAMPLE_DEPTH)
-  else $error("epm_hist: sample queue count out of range");
+  a_sample_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sample_valid_r && !clearing_r |=> update_r && wr_en && (clearing_r || wr_addr == update_addr_r))
+  else $error("epm_hist: sample outside a clear not written back");
 `endif
 
 endmodule

@@ -481,6 +481,11 @@ module epm_regs
       .o_data (o_temp_hot)
   );
 
+  // ---- Capture fields not in the map ----
+  // The tracker entry of an ECC detection cannot be predicted from the ports
+  logic unused_first_entry;
+  assign unused_first_entry = ^i_first.entry;
+
   // ---- Latency histograms ----
   logic [     NLANES-1:0][HIST_W-1:0] hist_rd_data;
   logic                               hist_apb_read;
@@ -636,7 +641,6 @@ module epm_regs
         end
         REG_FIRST_RC: begin
           read_data[16:0]  = i_first.dram.row;
-          read_data[21:17] = i_first.entry;
           read_data[29:24] = i_first.dram.col;
         end
         REG_FIRST_HA_LO: read_data = i_first.haddr[31:0];

@@ -149,8 +149,6 @@
 #define EPM_FIRST_INFO_SYNDROME_SHIFT 24
 #define EPM_FIRST_RC             0x0534u
 #define EPM_FIRST_RC_ROW_SHIFT   0
-#define EPM_FIRST_RC_ENTRY_SHIFT 17
-#define EPM_FIRST_RC_ENTRY_MASK  0x1Fu
 #define EPM_FIRST_RC_COL_SHIFT   24
 #define EPM_FIRST_HA_LO          0x0538u
 #define EPM_FIRST_HA_HI          0x053Cu

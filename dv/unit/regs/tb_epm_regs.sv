@@ -176,7 +176,7 @@ module tb_epm_regs;
       run_stream();
     join_none
 
-    // Pre-clear counts, and two reads of the lane that leave samples queued
+    // Pre-clear counts, and two reads of the lane under the stream
     repeat (150) @(posedge clk);
     rd(host_base, data);
     rd(host_base + 16'd4, data);
@@ -216,6 +216,132 @@ module tb_epm_regs;
             upper[b]
             ));
     end
+  endtask
+
+  // ---- Histogram reads under a full stream ----
+  // Lane 0 sends a sample every cycle to a random bin while software reads
+  // the bins back to back. Every read must hold each sample taken at least
+  // six edges before its access phase ends and none taken after, and at the
+  // end every bin must hold exactly its samples.
+  localparam int DENSE_CYCLES = 3000;
+  localparam int READ_LAG = 6;
+
+  bit dense_on = 1'b0;
+  int dense_bin[$];
+  int dense_edge[$];
+
+  task automatic run_dense();
+    int bin;
+    while (dense_on) begin
+      @(posedge clk);
+      #2;
+      bin = int'(rng.below(16));
+      lat[0] = '{
+          valid: 1'b1,
+          host: 4'(STREAM_HOST),
+          cycles: 16'((bin << HIST_SHIFT) + int'(rng.below(1 << HIST_SHIFT)))
+      };
+      dense_bin.push_back(bin);
+      dense_edge.push_back(cycle + 1);
+    end
+    @(posedge clk);
+    #2;
+    lat[0] = '0;
+  endtask
+
+  // APB read that also returns the edge ending the first access cycle
+  task automatic rd_timed(input logic [15:0] addr, output logic [31:0] data, output int edge_end);
+    int waits;
+    @(posedge clk);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= 1'b0;
+    paddr   <= addr;
+    @(posedge clk);
+    penable <= 1'b1;
+    #1;
+    edge_end = cycle + 1;
+    waits = 0;
+    do begin
+      @(posedge clk);
+      waits++;
+      if (waits > 4) $fatal(1, "tb_epm_regs: PREADY missing at %h", addr);
+    end while (!pready);
+    data = prdata;
+    check(!pslverr, $sformatf("histogram read %h PSLVERR", addr));
+    psel    <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
+  function automatic int dense_count(input int bin, input int last_edge);
+    int count;
+    count = 0;
+    foreach (dense_bin[i]) begin
+      if (dense_bin[i] == bin && dense_edge[i] <= last_edge) count++;
+    end
+    return count;
+  endfunction
+
+  task automatic hist_reads_under_stream();
+    int          walk;
+    int          edge_end;
+    int          reads;
+    int          started;
+    int          bin;
+    int          low;
+    int          high;
+    logic [31:0] data;
+    logic [15:0] host_base;
+
+    walk      = SWITCHED ? 128 : 8;
+    host_base = 16'h4000 + 16'(16'h40 * STREAM_HOST);
+    wr(16'h0704, 32'h1);
+    repeat (walk + 4) @(posedge clk);
+    dense_bin.delete();
+    dense_edge.delete();
+    dense_on = 1'b1;
+    fork
+      run_dense();
+    join_none
+
+    // Back-to-back reads of random bins while the stream runs
+    #1;
+    started = cycle;
+    reads   = 0;
+    while (cycle < started + DENSE_CYCLES) begin
+      bin = int'(rng.below(16));
+      rd_timed(host_base + 16'(4 * bin), data, edge_end);
+      low  = dense_count(bin, edge_end - READ_LAG);
+      high = dense_count(bin, edge_end);
+      check(int'(data) >= low && int'(data) <= high, $sformatf(
+            "histogram bin %0d read under a full stream returned %0d, expected %0d to %0d",
+            bin,
+            data,
+            low,
+            high
+            ));
+      reads++;
+    end
+    dense_on = 1'b0;
+    repeat (12) @(posedge clk);
+    check(reads > DENSE_CYCLES / 5, "too few histogram reads under the full stream");
+    check(dense_bin.size() >= DENSE_CYCLES, "full stream sent too few samples");
+
+    // Every sample counted
+    for (int b = 0; b < 16; b++) begin
+      rd(host_base + 16'(4 * b), data);
+      check(int'(data) == dense_count(b, MAX_EDGE), $sformatf(
+            "histogram bin %0d after %0d reads under a full stream read %0d, expected %0d",
+            b,
+            reads,
+            data,
+            dense_count(
+                b, MAX_EDGE
+            )
+            ));
+    end
+    $display("tb_epm_regs: %0d samples, one a cycle, counted under %0d histogram reads",
+             dense_bin.size(), reads);
   endtask
 
   // ---- Watchdog ----
@@ -456,7 +582,7 @@ module tb_epm_regs;
     expect_rd(16'h0530, {
               8'hC3, 4'd0, 4'd9, 2'd0, 2'd3, 1'b0, 3'd5, 1'b0, 1'b1, 2'd2, 1'b1, 2'd1, 1'b1},
               "FIRST_INFO");
-    expect_rd(16'h0534, {2'd0, 6'h2A, 2'd0, 5'h15, 17'h1ABCD}, "FIRST_RC");
+    expect_rd(16'h0534, {2'd0, 6'h2A, 2'd0, 5'h00, 17'h1ABCD}, "FIRST_RC");
     expect_rd(16'h0538, 32'hCDEF_0123, "FIRST_HA_LO");
     expect_rd(16'h053C, 32'h0000_02AB, "FIRST_HA_HI");
     wr(16'h0520, 32'hFFFF_FFFF);
@@ -515,6 +641,7 @@ module tb_epm_regs;
     wr(16'h0700, 32'(HIST_SHIFT));
     hist_clear_under_stream(1'b0);
     hist_clear_under_stream(1'b1);
+    hist_reads_under_stream();
 
     // ---- Temperature ----
     temp_in <= 2'b10;
