@@ -490,8 +490,10 @@ cycle, and the walker moves on if it stops being owned.
 The scrub interval ends ``SCRUB_CTRL.INTERVAL`` core cycles after the cycle in
 which the previous scrub read was handed to admission. ``INTERVAL`` 0 acts as 1.
 The interval is counted while ``ENABLE`` is 0 as well, and a write of a new
-``INTERVAL`` applies to the interval under way. After a core reset the interval
-counts as ended. The walker presents its next scrub read in the first cycle in
+``INTERVAL`` applies to the interval under way from cycle ``c + 2``, where ``c`` is
+the access phase of the write. A write that shortens the interval below the cycles
+already counted therefore ends it in cycle ``c + 2``. After a core reset the
+interval counts as ended. The walker presents its next scrub read in the first cycle in
 which all of the following hold:
 
 #. ``ENABLE`` is 1,

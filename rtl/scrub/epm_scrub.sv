@@ -80,7 +80,9 @@ module epm_scrub
   epm_extent_id_t                  walk_extent;
   logic           [INTERVAL_W-1:0] elapsed_r;
   logic           [INTERVAL_W-1:0] interval_last;
-  logic                            launch;
+  logic           [  INTERVAL_W:0] elapsed_next;
+  logic                            handoff;
+  logic                            due_next;
   logic                            owned;
   logic           [   DLINE_W-1:0] next_region;
   logic           [   DLINE_W-1:0] next_extent;
@@ -99,24 +101,25 @@ module epm_scrub
       .o_region(walk_region)
   );
 
-  // Cycles since the walker last started looking, held at the top. It is
-  // compared with the live interval, so a new SCRUB_CTRL takes effect at
-  // once and a walker enabled after a long pause starts looking at once.
-  // A line that takes longer than the interval delays the next one instead
-  // of shortening its gap.
+  // Cycles since the last scrub read was handed over, held at the top and
+  // starting there after reset. It is compared with the live interval, so a
+  // new SCRUB_CTRL applies to the interval under way. The walker finds its
+  // next line during the interval and presents the read in the cycle the
+  // interval ends, which is decided one cycle ahead.
+  assign handoff       = (state_r == WALK_READ) && i_scrub_ready;
   assign interval_last = (i_cfg.interval == '0) ? '0 : i_cfg.interval - 1'b1;
+  assign elapsed_next  = {1'b0, elapsed_r} + 1'b1;
+  assign due_next      = (elapsed_r == '1) || (elapsed_next >= {1'b0, interval_last});
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       elapsed_r <= '1;
-    end else if (launch) begin
+    end else if (handoff) begin
       elapsed_r <= '0;
     end else if (elapsed_r != '1) begin
       elapsed_r <= elapsed_r + 1'b1;
     end
   end
-
-  assign launch = (state_r == WALK_IDLE) && (elapsed_r >= interval_last) && i_cfg.enable;
 
   // Ownership of walk_r, registered by the extent manager
   assign walk_extent = walk_r[EXTENT_LSB+:EXTENT_W];
@@ -131,15 +134,16 @@ module epm_scrub
   assign write_back = i_scrub_line.valid && i_scrub_line.corrected && !i_scrub_line.poison &&
       !i_scrub_line.cancelled;
 
-  // Look up the line, skip it if unowned, read it, then write back a corrected
-  // line. An unowned Clearing extent is skipped by region, any other by extent.
+  // Look up the line, skip it if unowned, hold it until the interval ends,
+  // read it, then write back a corrected line. An unowned Clearing extent is
+  // skipped by region, any other by extent.
   always_comb begin
     state_nxt = state_r;
     walk_nxt  = walk_r;
     req_nxt   = req_r;
     case (state_r)
       WALK_IDLE: begin
-        if (launch) begin
+        if (i_cfg.enable) begin
           state_nxt = WALK_LOOK;
         end
       end
@@ -149,7 +153,7 @@ module epm_scrub
       WALK_DECIDE: begin
         if (!i_cfg.enable) begin
           state_nxt = WALK_IDLE;
-        end else if (owned) begin
+        end else if (owned && due_next) begin
           state_nxt      = WALK_READ;
           req_nxt        = '0;
           req_nxt.source = SRC_SCRUB;
@@ -158,7 +162,7 @@ module epm_scrub
           req_nxt.dram   = walk_dram;
           req_nxt.extent = walk_extent;
           req_nxt.region = walk_region;
-        end else begin
+        end else if (!owned) begin
           state_nxt = WALK_LOOK;
           walk_nxt  = (i_query_state == EXT_CLEARING) ? next_region : next_extent;
         end
@@ -174,12 +178,12 @@ module epm_scrub
           state_nxt        = WALK_WRITE;
           req_nxt.is_write = 1'b1;
         end else if (i_scrub_line.valid) begin
-          state_nxt = WALK_IDLE;
+          state_nxt = i_cfg.enable ? WALK_LOOK : WALK_IDLE;
         end
       end
       WALK_WRITE: begin
         if (i_scrub_ready) begin
-          state_nxt = WALK_IDLE;
+          state_nxt = i_cfg.enable ? WALK_LOOK : WALK_IDLE;
         end
       end
       default: state_nxt = WALK_IDLE;
