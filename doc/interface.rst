@@ -728,7 +728,9 @@ given below.
 
 ``S`` depends on the DRAM timings and on the banks open when the refresh turns
 urgent. The reset ``T_REFI`` of 4,680 clocks leaves room for ``S`` up to 72 core
-cycles in same-bank mode.
+cycles in same-bank mode. The random runs of the refresh proof harness hold the
+limit at both values of the table (``formal_refresh_short`` in ``make test``), and
+the same-bank proof of ``make formal`` runs at 320 clocks, bounded at 50 cycles.
 
 The firmware command queue of each subchannel holds up to 16 commands (MRW, MPC,
 PREab, REFab and a timed wait) and runs them in order. A command leaves the queue

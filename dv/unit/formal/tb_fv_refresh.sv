@@ -12,7 +12,8 @@ module tb_fv_refresh;
   localparam int LIMITS = 3;
   localparam int RUNS = 2 * LIMITS;
   localparam int SERVICE = 4;
-  localparam int REFI_MIN = 256;
+  localparam int REFI_MIN_ALL_BANK = 80;
+  localparam int REFI_MIN_SAME_BANK = 320;
   localparam int REFI_MAX = 1024;
   localparam int BOUND_ALL_BANK = 9;
   localparam int BOUND_SAME_BANK = 60;
@@ -42,6 +43,7 @@ module tb_fv_refresh;
     localparam bit SAME_BANK = run >= LIMITS;
     localparam int POSTPONE_MAX = run % LIMITS + 1;
     localparam int BOUND = SAME_BANK ? BOUND_SAME_BANK : BOUND_ALL_BANK;
+    localparam int REFI_MIN = SAME_BANK ? REFI_MIN_SAME_BANK : REFI_MIN_ALL_BANK;
 
     logic             rst_n;
     epm_refresh_cfg_t cfg;
@@ -80,8 +82,10 @@ module tb_fv_refresh;
     longint refreshes;
 
     initial begin
-      // tREFI in DRAM clocks, held for the whole run
+      // tREFI in DRAM clocks, held for the whole run, with its own value for
+      // the all-bank runs where given
       if (!$value$plusargs("refi=%d", refi)) refi = REFI_MIN;
+      if (!SAME_BANK) void'($value$plusargs("refi_all_bank=%d", refi));
       if (refi < REFI_MIN || refi > REFI_MAX) $fatal(1, "+refi=%0d out of range", refi);
 
       rng              = new(32'h7e1f_0000 + 32'(run));

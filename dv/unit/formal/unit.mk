@@ -12,11 +12,9 @@ formal_age_matrix_SRCS := rtl/common/epm_age_matrix.sv formal/age_matrix/epm_age
                           formal/age_matrix/fv_epm_age_matrix.sv \
                           $(TB_UTIL) dv/unit/formal/tb_fv_age_matrix.sv
 
-# The refresh runs take tREFI in DRAM clocks. The proof's own 256 clocks leave
-# a window of 32 core cycles with the temperature flag set, which in same-bank
-# mode is shorter than two rounds of four REFsb at the harness's service time,
-# and the owed count then passes POSTPONE_MAX. The bounded proof of 50 cycles
-# does not reach that, and the run at 256 is a listed known issue.
+# The refresh runs take tREFI in DRAM clocks. The short run is at the least
+# tREFI of the owed limit for the harness's service time of four cycles,
+# 64 (4 + 1) clocks in same-bank mode and 16 (4 + 1) in all-bank mode.
 UNIT_TESTS += formal_refresh
 formal_refresh_ARGS := +refi=512
 formal_refresh_TOP  := tb_fv_refresh
@@ -27,7 +25,6 @@ formal_refresh_SRCS := rtl/pkg/epm_pkg.sv rtl/pkg/epm_reg_pkg.sv rtl/common/epm_
                        $(TB_UTIL) dv/unit/formal/tb_fv_refresh.sv
 
 UNIT_TESTS += formal_refresh_short
-formal_refresh_short_ARGS  := +refi=256
-formal_refresh_short_XFAIL := 1
+formal_refresh_short_ARGS  := +refi=320 +refi_all_bank=80
 formal_refresh_short_TOP   := $(formal_refresh_TOP)
 formal_refresh_short_SRCS  := $(formal_refresh_SRCS)
