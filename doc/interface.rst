@@ -397,6 +397,12 @@ request's line leaves the data path of its subchannel. Two reads of one line eac
 make their own detection. The data path of a subchannel passes one line a cycle,
 so two detections of one line are never made in the same cycle.
 
+The four data paths are equally deep. A line that finds no other line in the data
+path of its subchannel leaves it a fixed number of core cycles after the last read
+beat of its burst at the PHY interface, the same on every subchannel, and one more
+cycle when it needs correction. A line can otherwise wait behind lines copied from
+the write buffer and zero-fill lines of its subchannel, and its delay is then free.
+
 5.3 Counters
 ------------
 
@@ -1008,12 +1014,23 @@ writing edge does not count as after it. A checker of the load hint (section 12.
               cycle in which the response  high, which begins at the third host edge  cycles after ``E``
               enters the response FIFO     after ``E``
               (``E``)
+   Credit     Core edge that ends the      Host cycle in which                        2.4 to 3.6 core
+              cycle in which the credit    ``o_req_credit_valid`` is high, which      cycles after ``E``
+              enters the return FIFO       begins at the third host edge after ``E``
+              (``E``)
    =========  ===========================  =========================================  ==================
 
 The request figure holds for every request, because the core side takes one
 request per lane every core cycle. The response figure holds for a response that
 finds no earlier response of its lane still in the crossing, and every response
-ahead of it adds one host cycle.
+ahead of it adds one host cycle. The same holds for a request credit and the
+earlier credits of its lane.
+
+A request credit enters the return FIFO three core cycles after the cycle in which
+admission grants its request from the ingress pool (``g + 3``), or two cycles after
+a read that skips stage A arrives at the pool, when no other credit of its lane
+waits to be returned. Every credit returned ahead of it on the lane adds one core
+cycle.
 
 11 Measured Targets
 ===================
