@@ -37,17 +37,17 @@ module tb_epm_scrub_walk;
 
   initial watchdog("tb_epm_scrub_walk", WATCHDOG_TIME);
 
-  epm_scrub_cfg_t                    cfg;
-  epm_extent_id_t                    query_extent;
-  logic            [   REGION_W-1:0] query_region;
-  epm_ext_state_e                    query_state;
-  logic                              scrub_valid;
-  epm_dec_req_t                      scrub_req;
-  epm_line_t                         scrub_data;
-  epm_scrub_line_t                   scrub_line;
-  epm_err_counts_t                   counts;
-  epm_err_report_t                   first;
-  logic            [      IRQ_W-1:0] irq_events;
+  epm_scrub_cfg_t                 cfg;
+  epm_extent_id_t                 query_extent;
+  logic            [REGION_W-1:0] query_region;
+  epm_ext_state_e                 query_state;
+  logic                           scrub_valid;
+  epm_dec_req_t                   scrub_req;
+  epm_line_t                      scrub_data;
+  epm_scrub_line_t                scrub_line;
+  epm_err_counts_t                counts;
+  epm_err_report_t                first;
+  logic            [   IRQ_W-1:0] irq_events;
 
   epm_scrub #(
       .NREPORTS(NREPORTS)
@@ -88,8 +88,8 @@ module tb_epm_scrub_walk;
   longint       edge_count;
   int           latency;
   bit           correct_next;
-  longint       read_edges   [$];
-  epm_dec_req_t read_reqs    [$];
+  longint       read_edges    [$];
+  epm_dec_req_t read_reqs     [$];
   longint       finish_edge;
   longint       return_edge;
   bit           line_open;
@@ -160,17 +160,19 @@ module tb_epm_scrub_walk;
   task automatic wait_reads(input int count, input longint limit);
     longint start;
     int     already;
-    start  = edge_count;
+    start   = edge_count;
     already = read_edges.size();
     while (read_edges.size() < already + count && edge_count < start + limit) @(posedge clk);
     check(read_edges.size() >= already + count, $sformatf(
-          "%0d scrub reads in %0d cycles, expected %0d", read_edges.size() - already, limit, count));
+          "%0d scrub reads in %0d cycles, expected %0d", read_edges.size() - already, limit, count
+          ));
     @(posedge clk);
   endtask
 
-  function automatic void expect_edge(input longint seen, input longint expected, input string what);
-    check(seen == expected, $sformatf("%s: scrub read handed over at edge %0d, expected %0d", what,
-                                      seen, expected));
+  function automatic void expect_edge(input longint seen, input longint expected,
+                                      input string what);
+    check(seen == expected, $sformatf(
+          "%s: scrub read handed over at edge %0d, expected %0d", what, seen, expected));
   endfunction
 
   // Reads while enabled without a pause: each follows the later of the
@@ -186,10 +188,11 @@ module tb_epm_scrub_walk;
       previous     = read_edges[$];
       wait_reads(1, 10 * (interval + 100));
       finished = finish_edge;
-      expect_edge(read_edges[$], (previous + longint'((interval == 0) ? 1 : interval) >
+      expect_edge(read_edges[$],
+                  (previous + longint'((interval == 0) ? 1 : interval) >
                                   finished + FOUND_DELAY) ? previous + longint'((interval == 0) ?
-                                  1 : interval) : finished + FOUND_DELAY, $sformatf(
-                  "%s read %0d", what, n));
+                                  1 : interval) : finished + FOUND_DELAY,
+                  $sformatf("%s read %0d", what, n));
       check(read_reqs[$].extent == read_reqs[first_index-1].extent, $sformatf(
             "%s read %0d left the owned extent", what, n));
     end

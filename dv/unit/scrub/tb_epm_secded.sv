@@ -48,13 +48,13 @@ module tb_epm_secded;
   // Encoder and decoder
   // ==========================================================================
 
-  epm_line_t                                      enc_line;
-  epm_burst_t                                     enc_burst;
-  epm_burst_t                                     dec_burst;
-  logic       [BURST_BEATS-1:0][CHECK_W-1:0]      dec_syndrome;
-  epm_line_t                                      dec_line;
-  logic       [BURST_BEATS-1:0]                   beat_error;
-  logic       [BURST_BEATS-1:0]                   beat_uncorrectable;
+  epm_line_t                                 enc_line;
+  epm_burst_t                                enc_burst;
+  epm_burst_t                                dec_burst;
+  logic       [BURST_BEATS-1:0][CHECK_W-1:0] dec_syndrome;
+  epm_line_t                                 dec_line;
+  logic       [BURST_BEATS-1:0]              beat_error;
+  logic       [BURST_BEATS-1:0]              beat_uncorrectable;
 
   epm_secded_enc u_enc (
       .i_line (enc_line),
@@ -96,21 +96,21 @@ module tb_epm_secded;
   endtask
 
   initial begin
-    int          weight;
-    int          covered   [CHECKS];
-    int          flipped   [2];
-    int          beat;
-    epm_line_t   line;
-    epm_burst_t  flips;
-    logic        [CHECKS-1:0] column;
-    int          singles;
-    int          doubles;
+    int                      weight;
+    int                      covered [CHECKS];
+    int                      flipped [     2];
+    int                      beat;
+    epm_line_t               line;
+    epm_burst_t              flips;
+    logic       [CHECKS-1:0] column;
+    int                      singles;
+    int                      doubles;
 
     rng = new(32'h5ecd_ed01);
-    enc_line  = '0;
+    enc_line = '0;
     dec_burst = '0;
-    singles   = 0;
-    doubles   = 0;
+    singles = 0;
+    doubles = 0;
 
     // ---- Table as printed ----
     // Odd weight, distinct, not a check-bit column, twelve data bits per row
@@ -118,8 +118,8 @@ module tb_epm_secded;
     for (int j = 0; j < DATA_BEAT_W; j++) begin
       column = spec_column(j);
       weight = $countones(column);
-      check(weight == 3, $sformatf("specification column of data bit %0d has weight %0d", j,
-                                   weight));
+      check(weight == 3, $sformatf("specification column of data bit %0d has weight %0d", j, weight
+            ));
       for (int i = 0; i < j; i++) begin
         check(spec_column(i) != column, $sformatf(
               "specification columns of data bits %0d and %0d are equal", i, j));
@@ -129,8 +129,8 @@ module tb_epm_secded;
       end
     end
     foreach (covered[r]) begin
-      check(covered[r] == 12, $sformatf("check bit %0d covers %0d data bits, expected 12", r,
-                                        covered[r]));
+      check(covered[r] == 12, $sformatf(
+            "check bit %0d covers %0d data bits, expected 12", r, covered[r]));
     end
 
     // ---- Zero data ----
@@ -150,7 +150,9 @@ module tb_epm_secded;
               j,
               k,
               enc_burst[k][BEAT_W-1:DATA_BEAT_W],
-              spec_column(j)
+              spec_column(
+                  j
+              )
               ));
       end
     end
@@ -160,9 +162,9 @@ module tb_epm_secded;
       line = random_line();
       round_trip(line, '0);
       for (int k = 0; k < BURST_BEATS; k++) begin
-        check(enc_burst[k] == {spec_check(line[k*DATA_BEAT_W+:DATA_BEAT_W]),
-                               line[k*DATA_BEAT_W+:DATA_BEAT_W]},
-              $sformatf("beat %0d of random line %0d encoded to %h", k, n, enc_burst[k]));
+        check(enc_burst[k] == {spec_check(line[k*DATA_BEAT_W+:DATA_BEAT_W]
+              ), line[k*DATA_BEAT_W+:DATA_BEAT_W]}, $sformatf(
+              "beat %0d of random line %0d encoded to %h", k, n, enc_burst[k]));
       end
       check(beat_error == '0 && dec_line == line, $sformatf(
             "clean random line %0d decoded with an error", n));
@@ -174,7 +176,7 @@ module tb_epm_secded;
       column = (position < DATA_BEAT_W) ? spec_column(position) :
           CHECKS'(1) << (position - DATA_BEAT_W);
       for (int k = 0; k < BURST_BEATS; k++) begin
-        line  = random_line();
+        line = random_line();
         flips = '0;
         flips[k][position] = 1'b1;
         round_trip(line, flips);
@@ -192,8 +194,8 @@ module tb_epm_secded;
               beat_error,
               beat_uncorrectable
               ));
-        check(dec_line == line, $sformatf("bit %0d of beat %0d flipped was not corrected",
-                                          position, k));
+        check(dec_line == line, $sformatf(
+              "bit %0d of beat %0d flipped was not corrected", position, k));
         singles++;
       end
     end
@@ -209,14 +211,18 @@ module tb_epm_secded;
       flips[beat][flipped[0]] = 1'b1;
       flips[beat][flipped[1]] = 1'b1;
       round_trip(line, flips);
-      check(dec_syndrome[beat] != '0 && beat_uncorrectable == (BURST_BEATS'(1) << beat),
-            $sformatf("bits %0d and %0d of beat %0d flipped gave uncorrectable flags %h",
-                      flipped[0], flipped[1], beat, beat_uncorrectable));
+      check(dec_syndrome[beat] != '0 && beat_uncorrectable == (BURST_BEATS'(1) << beat), $sformatf(
+            "bits %0d and %0d of beat %0d flipped gave uncorrectable flags %h",
+            flipped[0],
+            flipped[1],
+            beat,
+            beat_uncorrectable
+            ));
       doubles++;
     end
 
-    $display("tb_epm_secded: %0d single-bit syndromes and %0d double-bit errors checked",
-             singles, doubles);
+    $display("tb_epm_secded: %0d single-bit syndromes and %0d double-bit errors checked", singles,
+             doubles);
     finish_test();
   end
 
