@@ -399,16 +399,18 @@ stage of its last beat.
 ============================
 
 The patrol walker holds a device line address and has one line open at a time.
-A counter of the cycles since the walker last started looking saturates at its
-top and is compared with the live ``INTERVAL``, so a walker enabled after a pause
-starts at once, whatever interval was set while it was disabled. Once the interval
-has passed and the previous line has finished, the walker presents the line's
-extent and region to the extent manager, which answers one cycle later from its registered table and clear
-maps. An owned line is read. A line of a Free or Draining extent moves the walker to
-the next extent, and an uncleared region of a Clearing extent moves it to the next
-region, so each lookup costs two cycles and a full pass over an empty pool takes
-about 1,000 cycles. A read that returns with only correctable beats is followed by
-a write-back of the corrected data.
+Once the previous line has finished, the walker presents the next line's extent
+and region to the extent manager, which answers one cycle later from its
+registered table and clear maps. A line of a Free or Draining extent moves the
+walker to the next extent, and an uncleared region of a Clearing extent moves it
+to the next region, so each lookup costs two cycles and a full pass over an empty
+pool takes about 1,000 cycles. An owned line is held, and looked up again every
+cycle, until the scrub interval ends. A counter of the cycles since the last scrub
+read was handed to admission saturates at its top, starts there after reset and
+is compared with the live ``INTERVAL`` one cycle ahead, so the read is presented
+in the cycle the interval ends and the look-up time never shortens or lengthens
+the gap. A read that returns with only correctable beats is followed by a
+write-back of the corrected data.
 
 Admission stage B rechecks every scrub request against the live table. A scrub
 read whose line is no longer owned is served by zero fill, and a scrub write-back
@@ -451,8 +453,12 @@ The large storage elements are listed below. Each sits behind ``epm_ram_1r1w``.
                        256 x 512            switched port, two banks
    Ingress pool data   32 x 512             one per direct port
                        64 x 512             switched port, one per lane
-   Histograms          8 x 64 or 128 x 64   one per lane, two bins a line
+   Histograms          8 x 64 or 128 x 64   two per lane, two bins a line
    ==================  ===================  ==============================
+
+Both histogram copies of a lane take every write. The updates read one and APB
+reads the other, so that a lane sending a sample every cycle never loses one to a
+register read.
 
 9 Latency Budget
 ================
