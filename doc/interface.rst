@@ -499,8 +499,8 @@ The interval is counted while ``ENABLE`` is 0 as well, and a write of a new
 ``INTERVAL`` applies to the interval under way from cycle ``c + 2``, where ``c`` is
 the access phase of the write. A write that shortens the interval below the cycles
 already counted therefore ends it in cycle ``c + 2``. After a core reset the
-interval counts as ended. The walker presents its next scrub read in the first cycle in
-which all of the following hold:
+interval counts as ended. The walker presents its next scrub read in the first
+cycle in which all of the following hold:
 
 #. ``ENABLE`` is 1,
 #. the previous line has finished,
@@ -510,13 +510,15 @@ which all of the following hold:
 The walker looks for lines only while ``ENABLE`` is 1. With the next line owned,
 a walker enabled after a core reset, or after a pause in which the interval has
 ended, hands its read to admission in cycle ``c + 4``, where ``c`` is the access
-phase of the APB write that sets ``ENABLE``. While it stays enabled with no other traffic
-and every line owned, each scrub read is handed to admission exactly ``INTERVAL``
-cycles after the one before, provided the previous line finishes at least three
-cycles before the interval ends. On an idle block with refresh disabled, the delay
-from hand-off to the scrub read's RD at the PHY interface is the same for every
-scrub read that finds its bank closed, so consecutive scrub RDs are then also
-``INTERVAL`` cycles apart.
+phase of the APB write that sets ``ENABLE``. While it stays enabled with every line
+owned, each scrub read is handed to admission exactly ``INTERVAL`` cycles after the
+one before, provided the previous line finishes at least three cycles before the
+interval ends. On an idle block, with no other request in the ingress pools, the
+tracker or the scheduler queues and with refresh disabled, the delay from hand-off
+to the scrub read's RD at the PHY interface is the same for every scrub read that
+finds its bank closed, so consecutive scrub RDs are then also ``INTERVAL`` cycles
+apart. Zero writes of a clear that are still queued below the write-drain
+watermark make the block not idle.
 
 Scrub requests are bandwidth class. ``SCRUB_RATE.MIN_RATE`` is the number of scrub
 grants per 1,024 cycles below which a waiting scrub request is raised above the
