@@ -194,6 +194,7 @@ module tb_epm_scrub;
   epm_line_t write_data;
   longint last_launch;
   longint last_idle;
+  longint last_taken;
   epm_dec_req_t request_prev;
   epm_line_t data_prev;
   bit valid_prev;
@@ -346,17 +347,19 @@ module tb_epm_scrub;
       if (skips > 0 && ext_state[extent_of(want)] == EXT_CLEARING) n_region_skips++;
 
       // Each lookup takes two cycles and a read is presented three cycles
-      // after the walker starts looking
+      // after the walker starts looking. The read waits for the interval
+      // counted from the previous read's hand-off, and a new INTERVAL
+      // applies two cycles after it is set.
       launch = cyc - 3 - 2 * skips;
       if (resume_cycle >= 0 && resume_launch < 0) resume_launch = launch;
-      if (last_launch > interval_since) begin
-        earliest = last_launch + ((cfg.interval == 0) ? 1 : longint'(cfg.interval));
-        if (last_idle + 1 > earliest) earliest = last_idle + 1;
-        if (launch != earliest) begin
-          $fatal(1, "cycle %0d: scrub read started looking at %0d, expected %0d (interval %0d)",
-                 cyc, launch, earliest, cfg.interval);
+      if (last_taken > interval_since + 2 && last_idle >= last_taken) begin
+        earliest = last_taken + ((cfg.interval == 0) ? 1 : longint'(cfg.interval));
+        if (last_idle + 3 + 2 * skips > earliest) earliest = last_idle + 3 + 2 * skips;
+        if (cyc != earliest) begin
+          $fatal(1, "cycle %0d: scrub read presented, expected at %0d (interval %0d)", cyc,
+                 earliest, cfg.interval);
         end
-        if (last_idle + 1 < earliest) n_exact_gaps++;
+        if (last_idle + 3 + 2 * skips < earliest) n_exact_gaps++;
       end
       last_launch = launch;
     end else begin
@@ -503,10 +506,11 @@ module tb_epm_scrub;
         n_write_backs++;
       end else begin
         longint line;
-        line      = (longint'(scrub_req.extent) << 22) | (longint'(scrub_req.region) << 10);
-        read_open = 1'b1;
-        open_line = '{sc: scrub_req.sc, dram: scrub_req.dram};
-        line_due  = cyc + 1 + longint'(rng.below(return_max));
+        line       = (longint'(scrub_req.extent) << 22) | (longint'(scrub_req.region) << 10);
+        read_open  = 1'b1;
+        last_taken = cyc;
+        open_line  = '{sc: scrub_req.sc, dram: scrub_req.dram};
+        line_due   = cyc + 1 + longint'(rng.below(return_max));
         n_reads++;
 
         // The line within its region comes from the column and subchannel
@@ -568,6 +572,7 @@ module tb_epm_scrub;
     expect_write   = 1'b0;
     last_launch    = -1;
     last_idle      = -1;
+    last_taken     = -1;
     valid_prev     = 1'b0;
   endfunction
 
