@@ -14,6 +14,7 @@ package epm_tests_errlog_pkg;
   import epm_phy_monitor_pkg::*;
   import epm_env_pkg::*;
   import epm_test_base_pkg::*;
+  import epm_tests_corner_pkg::*;
 
   // ==========================================================================
   // Shared helpers
@@ -26,8 +27,25 @@ package epm_tests_errlog_pkg;
 
   localparam int FIRST_SCRUB = 3;
   localparam int CLEAR_REARM = 4;
+  localparam int KIND_CE = 0;
+  localparam int KIND_UE = 1;
 
-  virtual class epm_errlog_test extends epm_test;
+  // FIRST_INFO: VALID 0, KIND 2:1, SCRUB 3, SC 5:4, RANK 6, BG 10:8,
+  // BANK 13:12, HOST 19:16, SYNDROME 31:24. FIRST_RC: ROW 16:0, COL 29:24.
+  // Every other bit reads zero.
+  localparam logic [31:0] CAPTURE_INFO_UNLISTED = 32'h00F0_C880;
+  localparam logic [31:0] CAPTURE_RC_UNLISTED = 32'hC0FE_0000;
+
+  // ERR_CE, ERR_UE, ERR_SCRUB.CE and ERR_SCRUB.UE
+  localparam int COUNTS = 4;
+
+  // INTERVAL that keeps the walker from starting a look of its own
+  localparam logic [23:0] WALKER_PAUSE = 24'hFF_FFFF;
+  // Cycles between the two writes of a walker step, longer than the lookup
+  // of the first owned line past the free extents below it
+  localparam int STEP_GAP = 60;
+
+  virtual class epm_errlog_test extends epm_corner_test;
     function new(input epm_env env);
       super.new(env);
     endfunction
@@ -43,6 +61,27 @@ package epm_tests_errlog_pkg;
       env.fw.read_counter(addr, count);
     endtask
 
+    task read_counts(output int counts[COUNTS]);
+      counter(REG_ERR_CE, counts[0]);
+      counter(REG_ERR_UE, counts[1]);
+      scrub_counts(counts[2], counts[3]);
+    endtask
+
+    // Counter growth against the expected growth of each
+    function void expect_delta(input string what, input int earlier[COUNTS],
+                               input int later[COUNTS], input int ce, input int ue,
+                               input int scrub_ce, input int scrub_ue);
+      int expected[COUNTS];
+      expected = '{ce, ue, scrub_ce, scrub_ue};
+      if (later[0] - earlier[0] != ce || later[1] - earlier[1] != ue ||
+          later[2] - earlier[2] != scrub_ce || later[3] - earlier[3] != scrub_ue) begin
+        epm_log::error($sformatf(
+                       "%s: CE +%0d UE +%0d scrub CE +%0d scrub UE +%0d, expected +%0d +%0d +%0d +%0d",
+                       what, later[0] - earlier[0], later[1] - earlier[1], later[2] - earlier[2],
+                       later[3] - earlier[3], expected[0], expected[1], expected[2], expected[3]));
+      end
+    endfunction
+
     function void plant(input epm_dline_t dline, input int beat, input epm_beat_t mask);
       env.backdoor.flip(int'(dline_sc(dline)), dline_dram(dline), beat, mask);
     endfunction
@@ -55,9 +94,7 @@ package epm_tests_errlog_pkg;
     task wait_repaired(input epm_dline_t dline, input epm_burst_t clean, input int timeout_cycles);
       int waited;
       waited = 0;
-      while (stored(
-          dline
-      ) != clean) begin
+      while (stored(dline) != clean) begin
         env.wait_cycles(32);
         waited += 32;
         if (waited > timeout_cycles) begin
@@ -66,211 +103,289 @@ package epm_tests_errlog_pkg;
         end
       end
     endtask
+
+    // Capture of an ECC detection of a line, every field of its kind
+    task check_line_capture(input string what, input int kind, input epm_dline_t dline,
+                            output logic [31:0] info, output logic [7:0] syndrome);
+      logic           [31:0] row_col;
+      logic           [31:0] low;
+      logic           [31:0] high;
+      epm_dram_addr_t        dram;
+      dram = dline_dram(dline);
+      env.apb.read(REG_FIRST_INFO, info);
+      env.apb.read(REG_FIRST_RC, row_col);
+      env.apb.read(REG_FIRST_HA_LO, low);
+      env.apb.read(REG_FIRST_HA_HI, high);
+      syndrome = info[31:24];
+      if (!info[0] || int'(info[2:1]) != kind || info[5:4] != dline_sc(dline) ||
+          info[6] != dram.rank || info[10:8] != dram.bg || info[13:12] != dram.bank ||
+          info[19:16] != 4'h0 || row_col[16:0] != dram.row || row_col[29:24] != dram.col) begin
+        epm_log::error($sformatf("%s: capture 0x%08h 0x%08h, expected a %s detection at %s", what,
+                                 info, row_col, kind == KIND_UE ? "UE" : "CE", dline_text(dline)));
+      end
+      if ((info & CAPTURE_INFO_UNLISTED) != 0 || (row_col & CAPTURE_RC_UNLISTED) != 0) begin
+        epm_log::error($sformatf("%s: unlisted capture bits set in 0x%08h 0x%08h", what, info,
+                                 row_col));
+      end
+      if (low != 0 || high != 0) begin
+        epm_log::error($sformatf("%s: host address 0x%08h_%08h captured for an ECC detection",
+                                 what, high, low));
+      end
+    endtask
+
+    // The walker hands exactly one read to admission: INTERVAL 1 ends the
+    // interval at once, and the pause written after the hand-off applies to
+    // the next interval. The hand-off must come within the gap, and the line
+    // must not finish inside it, so the line's subchannel is held meanwhile.
+    task step_walker();
+      env.apb.write(REG_SCRUB_CTRL, {24'd1, 7'h0, 1'b1});
+      env.wait_cycles(STEP_GAP);
+      env.apb.write(REG_SCRUB_CTRL, {WALKER_PAUSE, 7'h0, 1'b1});
+    endtask
+
+    // A wait with a second one queued behind it keeps the firmware queue
+    // busy, so that no new command starts on the subchannel for its length
+    task hold_subchannel(input int sc, input int cycles);
+      env.apb.write(fwq_addr(sc, FWQ_DATA_OFS), {4'h0, 12'(cycles), 16'h0});
+      env.apb.write(fwq_addr(sc, FWQ_PUSH_OFS), 32'(FW_WAIT));
+      env.apb.write(fwq_addr(sc, FWQ_DATA_OFS), {4'h0, 12'd1, 16'h0});
+      env.apb.write(fwq_addr(sc, FWQ_PUSH_OFS), 32'(FW_WAIT));
+    endtask
   endclass
 
   // ==========================================================================
-  // Host read and scrub read of one faulty line in flight together
+  // Host read and scrub read of one uncorrectable line together
   // ==========================================================================
 
-  // The walker reads the lines of the first owned extent in order, one every
-  // INTERVAL cycles, so the time at which it reaches line k is known to a few
-  // cycles. Host reads of line k run through a window around that time while
-  // the capture is re-armed and read back continuously.
+  // The walker skips the free extents below the first owned one and takes
+  // the lines of its region 0 in order, and each trial steps it by exactly
+  // one line. A firmware wait holds every command of the line's subchannel
+  // while the scrub read is handed to admission with the host reads of the
+  // line in flight, so every read of the line fetches it from the DRAM once
+  // the wait ends. The host reads are either queued well ahead of the hand-off
+  // or arrive at the port just before it, so that admission may take the two
+  // in either order. The last trials plant a correctable fault instead.
   class epm_test_scrub_collide extends epm_errlog_test;
-    localparam int INTERVAL = 6000;
-    localparam int TRIALS = 4;
-    localparam int OUTSTANDING = 3;
-    localparam int TRIAL_LIMIT = 3 * INTERVAL;
+    localparam int TRIALS = 7;
+    // Core cycles of the firmware wait, and the limits on the RDs after it
+    localparam int HOLD = 1200;
+    localparam int FIRST_RD_LIMIT = 80;
+    localparam int NEXT_RD_LIMIT = 24;
+    // Cycles from a request's arrival until it is surely queued
+    localparam int QUEUE_DELAY = 100;
+    // Cycles allowed from a push until no new command starts on the subchannel
+    localparam int STOP_CYCLES = 32;
 
     function new(input epm_env env);
       super.new(env);
+      env.setup.refresh.enable = 1'b0;
+    endfunction
+
+    // RDs of a line at the PHY interface since a position of the log
+    function void line_reads(input int from, input epm_dline_t dline, ref longint clocks[$]);
+      epm_dram_addr_t dram;
+      dram = dline_dram(dline);
+      clocks.delete();
+      for (int index = from; index < events.size(); index++) begin
+        if (events[index].sc == int'(dline_sc(dline)) && events[index].cmd.cmd == CMD_RD &&
+            at_bank(events[index].cmd, dram) && events[index].cmd.row == dram.row &&
+            events[index].cmd.col == dram.col) begin
+          clocks.push_back(events[index].clock);
+        end
+      end
+    endfunction
+
+    function int line_writes(input int from, input epm_dline_t dline);
+      epm_dram_addr_t dram;
+      dram = dline_dram(dline);
+      line_writes = 0;
+      for (int index = from; index < events.size(); index++) begin
+        if (events[index].sc == int'(dline_sc(dline)) && events[index].cmd.cmd == CMD_WR &&
+            at_bank(events[index].cmd, dram) && events[index].cmd.row == dram.row &&
+            events[index].cmd.col == dram.col) begin
+          line_writes++;
+        end
+      end
+    endfunction
+
+    // ACT, RD and WR of a subchannel between two DRAM clocks
+    function int commands_between(input int sc, input longint first, input longint last);
+      commands_between = 0;
+      foreach (events[index]) begin
+        if (events[index].sc == sc && events[index].clock >= first && events[index].clock < last &&
+            events[index].cmd.cmd inside {CMD_ACT, CMD_RD, CMD_WR}) begin
+          commands_between++;
+        end
+      end
     endfunction
 
     virtual task run();
-      epm_host_req writes        [TRIALS];
-      epm_dline_t  dlines        [TRIALS];
-      epm_burst_t  clean         [TRIALS];
+      epm_host_req writes     [TRIALS];
+      epm_dline_t  dlines     [TRIALS];
+      epm_burst_t  clean      [TRIALS];
+      bit          arrive_late[TRIALS];
+      epm_class_e  host_class [TRIALS];
+      int          host_reads [TRIALS];
+      bit          correctable[TRIALS];
       int          host;
-      int          base_ce;
-      int          base_ue;
-      int          base_scrub_ce;
-      int          base_scrub_ue;
+      int          reached;
+      int          scrub_captures;
       use_queues();
-      env.bring_up();
       host = mem(0);
+      env.bring_up();
 
-      // Region 0 of the host's extent is cleared by its first write, so the
-      // walker finds lines 0 upwards owned from the start. Scrub requests are
-      // raised above the background clears, which would otherwise hold them.
+      arrive_late = '{1'b0, 1'b1, 1'b1, 1'b0, 1'b1, 1'b0, 1'b1};
+      host_class  = '{CLASS_LAT, CLASS_BW, CLASS_LAT, CLASS_BW, CLASS_BW, CLASS_LAT, CLASS_BW};
+      host_reads  = '{1, 1, 1, 2, 2, 1, 1};
+      correctable = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b1};
+
+      // The first writes have region 0 cleared on demand, and their data
+      // reach the DRAM before any fault is planted
       for (int k = 0; k < TRIALS; k++) begin
         writes[k] = send(host, OPC_WRITE, CLASS_BW, own_line(0, k));
         dlines[k] = own_dline(host, own_line(0, k));
       end
-      env.wait_quiet();
-      for (int k = 0; k < TRIALS; k++) begin
+      foreach (writes[k]) wait_answer(writes[k], 80000);
+      foreach (writes[k]) begin
         wait_landed(dlines[k], writes[k].data);
         clean[k] = stored(dlines[k]);
       end
-      env.apb.write(REG_SCRUB_RATE, 32'd64);
+      env.apb.write(REG_SCRUB_RATE, 32'd1024);
+      start_watch();
 
-      // Each trial plants its error before the walker reaches line k, which
-      // is one interval after it reached line k - 1, and keeps host reads of
-      // the line in flight until the scrub detection has been seen
+      reached        = 0;
+      scrub_captures = 0;
       for (int k = 0; k < TRIALS; k++) begin
-        bit          uncorrectable;
-        epm_host_req reads          [$];
-        int          scrub_captures;
-        int          host_captures;
-        int          captures_seen;
-        realtime     detect_after;
-        realtime     detect_before;
-        bit          detected;
-        bit          overlap;
-        int          waited;
-        int          ce;
-        int          ue;
-        int          scrub_ce;
-        int          scrub_ue;
+        epm_dline_t         dline;
+        epm_host_req        reads   [$];
+        epm_burst_t         planted;
+        longint             held_from;
+        longint             held_to;
+        longint             clocks  [$];
+        realtime            stepped;
+        logic        [31:0] info;
+        logic        [31:0] status;
+        logic        [ 7:0] syndrome;
+        int                 start;
+        int                 sc;
+        int                 base    [COUNTS];
+        int                 now     [COUNTS];
+        int                 waited;
+        bit                 hit;
+        string              what;
 
-        uncorrectable = (k % 2) == 1;
-        counter(REG_ERR_CE, base_ce);
-        counter(REG_ERR_UE, base_ue);
-        scrub_counts(base_scrub_ce, base_scrub_ue);
-        if (uncorrectable) begin
-          plant(dlines[k], 5, DOUBLE_CHECK_BIT);
-          env.sb.poisoned[dlines[k]] = 1'b1;
+        dline = dlines[k];
+        sc    = int'(dline_sc(dline));
+        what  = $sformatf("trial %0d (%s, %0d %s host read%s %s)", k,
+                          correctable[k] ? "CE" : "UE", host_reads[k],
+                          host_class[k] == CLASS_LAT ? "latency-class" : "bandwidth-class",
+                          host_reads[k] > 1 ? "s" : "",
+                          arrive_late[k] ? "arriving at the hand-off" : "queued ahead");
+
+        // Fault planted, capture re-armed, status and counters taken
+        if (correctable[k]) begin
+          plant(dline, 3 + k, SINGLE_CHECK_BIT);
         end else begin
-          plant(dlines[k], 3, SINGLE_CHECK_BIT);
+          plant(dline, 3 + k, DOUBLE_CHECK_BIT);
+          env.sb.poisoned[dline] = 1'b1;
         end
-        // An enabled walker reads line 0 at once, so the first trial's host
-        // reads are queued ahead of the enable
-        if (k == 0) begin
-          repeat (OUTSTANDING) reads.push_back(send(host, OPC_READ, CLASS_LAT, own_line(0, k)));
-          env.apb.write(REG_SCRUB_CTRL, {24'(INTERVAL), 7'h0, 1'b1});
+        planted = stored(dline);
+        env.apb.write(REG_INT_STATUS, 32'(1) << IRQ_CE | 32'(1) << IRQ_UE);
+        env.apb.write(REG_ERR_CLEAR, 32'(1) << CLEAR_REARM);
+        read_counts(base);
+
+        // Subchannel held, host reads in flight, then the walker's hand-off
+        start     = events.size();
+        held_from = dram_now;
+        hold_subchannel(sc, HOLD);
+        held_to = held_from + longint'(HOLD * SLOTS);
+        for (int index = 0; index < host_reads[k]; index++) begin
+          reads.push_back(send(host, OPC_READ, host_class[k], own_line(0, k)));
         end
+        wait_sent(reads[$]);
+        if (!arrive_late[k]) env.wait_cycles(QUEUE_DELAY);
+        stepped = $realtime;
+        step_walker();
+        if (dram_now >= held_to - longint'(QUEUE_DELAY * SLOTS)) begin
+          epm_log::error($sformatf("%s: the hand-off was not well ahead of the wait's end", what));
+        end
+        foreach (reads[index]) wait_answer(reads[index], HOLD + 4000);
+        waited = 0;
+        do begin
+          env.wait_cycles(8);
+          waited += 8;
+          line_reads(start, dline, clocks);
+        end while (clocks.size() < host_reads[k] + 1 && waited < 4000);
+        env.wait_cycles(200);
 
-        scrub_captures = 0;
-        host_captures  = 0;
-        captures_seen  = 0;
-        detect_after   = 0.0;
-        detect_before  = 0.0;
-        detected       = 1'b0;
-        waited         = 0;
-        fork
-          begin
-            while (!detected && waited < TRIAL_LIMIT) begin
-              int open;
-              open = 0;
-              foreach (reads[index]) begin
-                if (reads[index].port < 0 || req_item(reads[index]) != null) open++;
-              end
-              if (open < OUTSTANDING) begin
-                reads.push_back(send(host, OPC_READ, CLASS_LAT, own_line(0, k)));
-              end
-              env.wait_cycles(2);
-              waited += 2;
-            end
-          end
-          begin
-            realtime        polled;
-            logic    [31:0] info;
-            int             now_ce;
-            int             now_ue;
-            polled = $realtime;
-            while (!detected && waited < TRIAL_LIMIT) begin
-              env.apb.write(REG_ERR_CLEAR, 32'(1) << CLEAR_REARM);
-              env.apb.read(REG_FIRST_INFO, info);
-              if (info[0]) begin
-                captures_seen++;
-                if (info[FIRST_SCRUB]) scrub_captures++;
-                else host_captures++;
-              end
-              scrub_counts(now_ce, now_ue);
-              if (now_ce != base_scrub_ce || now_ue != base_scrub_ue) begin
-                detected      = 1'b1;
-                detect_after  = polled;
-                detect_before = $realtime;
-              end
-              polled = $realtime;
-            end
-          end
-        join
-        env.wait_quiet();
-
-        // A host read of the line was in flight when the scrub read made its
-        // detection
-        overlap = 1'b0;
+        // Collision point: every host read in flight at the hand-off, no
+        // command of the subchannel while it was held, then every RD of the
+        // line right after the wait
+        line_reads(start, dline, clocks);
+        hit = clocks.size() == host_reads[k] + 1 && clocks[0] >= held_to &&
+            clocks[0] - held_to <= longint'(FIRST_RD_LIMIT * SLOTS);
+        for (int index = 1; index < clocks.size(); index++) begin
+          if (clocks[index] - clocks[index-1] > longint'(NEXT_RD_LIMIT * SLOTS)) hit = 1'b0;
+        end
         foreach (reads[index]) begin
-          if (reads[index].port >= 0 && reads[index].sent < detect_after && answer_time(
-                  reads[index]
-              ) > detect_before) begin
-            overlap = 1'b1;
-          end
+          if (reads[index].sent >= stepped || answer_time(reads[index]) <= stepped) hit = 1'b0;
         end
-        if (!detected) begin
+        if (commands_between(sc, held_from + longint'(STOP_CYCLES * SLOTS), held_to) != 0) begin
+          epm_log::error($sformatf("%s: commands on subchannel %0d during the firmware wait", what,
+                                   sc));
+        end
+        epm_log::info($sformatf("%s: %0d RDs of %s, the first %0d DRAM clocks after the wait",
+                                what, clocks.size(), dline_text(dline),
+                                clocks.size() != 0 ? clocks[0] - held_to : -1));
+        if (hit) begin
+          reached++;
+        end else begin
           epm_log::error($sformatf(
-                         "trial %0d: no scrub detection of %s within %0d cycles",
-                         k,
-                         dline_text(
-                             dlines[k]
-                         ),
-                         TRIAL_LIMIT
-                         ));
-        end else if (!overlap) begin
-          epm_log::error($sformatf("trial %0d: no host read in flight with the scrub read", k));
+                         "%s: collision not reached, %0d RDs of the line, expected %0d within %0d cycles of the wait's end and %0d of each other",
+                         what, clocks.size(), host_reads[k] + 1, FIRST_RD_LIMIT, NEXT_RD_LIMIT));
         end
 
-        // Counters: every read that fetched the line made one detection
-        counter(REG_ERR_CE, ce);
-        counter(REG_ERR_UE, ue);
-        scrub_counts(scrub_ce, scrub_ue);
-        epm_log::info($sformatf(
-                      "trial %0d (%s): %0d host reads, CE +%0d UE +%0d, scrub CE +%0d UE +%0d, %0d captures (%0d scrub)",
-                      k,
-                      uncorrectable ? "UE" : "CE",
-                      reads.size(),
-                      ce - base_ce,
-                      ue - base_ue,
-                      scrub_ce - base_scrub_ce,
-                      scrub_ue - base_scrub_ue,
-                      captures_seen,
-                      scrub_captures
-                      ));
-        if (uncorrectable) begin
-          if (ue - base_ue != reads.size() + 1 || ce != base_ce ||
-              scrub_ue - base_scrub_ue != 1 || scrub_ce != base_scrub_ce) begin
-            epm_log::error($sformatf(
-                           "trial %0d: UE +%0d and scrub UE +%0d, expected +%0d and +1, no CE",
-                           k,
-                           ue - base_ue,
-                           scrub_ue - base_scrub_ue,
-                           reads.size() + 1
-                           ));
+        // Every detection counted, the scrub one also on its own
+        read_counts(now);
+        if (correctable[k]) expect_delta(what, base, now, host_reads[k] + 1, 0, 1, 0);
+        else expect_delta(what, base, now, 0, host_reads[k] + 1, 0, 1);
+        env.apb.read(REG_INT_STATUS, status);
+        if (status[IRQ_CE] != correctable[k] || status[IRQ_UE] != !correctable[k]) begin
+          epm_log::error($sformatf("%s: INT_STATUS 0x%02h, expected only the %s bit of the two",
+                                   what, status, correctable[k] ? "CE" : "UE"));
+        end
+
+        // The capture keeps one of them, with every field but SCRUB fixed
+        check_line_capture(what, correctable[k] ? KIND_CE : KIND_UE, dline, info, syndrome);
+        if (syndrome != (correctable[k] ? SINGLE_CHECK_BIT[39:32] : DOUBLE_CHECK_BIT[39:32])) begin
+          epm_log::error($sformatf("%s: syndrome 0x%02h, expected the planted check bits", what,
+                                   syndrome));
+        end
+        if (info[FIRST_SCRUB]) scrub_captures++;
+
+        // A correctable line is written back once, an uncorrectable one never
+        if (correctable[k]) begin
+          wait_repaired(dline, clean[k], 4000);
+          if (line_writes(start, dline) != 1) begin
+            epm_log::error($sformatf("%s: %0d WRs of the line, expected the one write-back", what,
+                                     line_writes(start, dline)));
           end
         end else begin
-          if (scrub_ce - base_scrub_ce != 1 || scrub_ue != base_scrub_ue || ue != base_ue ||
-              ce - base_ce < 2 || ce - base_ce > reads.size() + 1) begin
-            epm_log::error($sformatf(
-                           "trial %0d: CE +%0d and scrub CE +%0d, expected 2 to %0d and +1, no UE",
-                           k,
-                           ce - base_ce,
-                           scrub_ce - base_scrub_ce,
-                           reads.size() + 1
-                           ));
+          if (stored(dline) != planted || line_writes(start, dline) != 0) begin
+            epm_log::error($sformatf("%s: uncorrectable %s was written (%0d WRs)", what,
+                                     dline_text(dline), line_writes(start, dline)));
           end
-          wait_repaired(dlines[k], clean[k], INTERVAL / 2);
-        end
-
-        // Only the scrub read's own detection may be captured as a scrub one
-        if (scrub_captures > 1) begin
-          epm_log::error(
-              $sformatf(
-              "trial %0d: %0d captures marked as scrub detections, at most 1", k, scrub_captures));
-        end
-        if (host_captures == 0) begin
-          epm_log::error($sformatf("trial %0d: no host detection was captured", k));
+          plant(dline, 3 + k, DOUBLE_CHECK_BIT);
+          env.sb.poisoned.delete(dline);
         end
       end
+
+      epm_log::info($sformatf("collision reached in %0d of %0d trials, %0d captures of the scrub read",
+                              reached, TRIALS, scrub_captures));
+      if (reached != TRIALS) begin
+        epm_log::error($sformatf("collision reached in %0d of %0d trials", reached, TRIALS));
+      end
+      stop_watch();
       env.finish();
     endtask
   endclass

@@ -2,18 +2,15 @@
 # errlog.mk  Top-level tests of scrub and error log
 # ============================================================================
 
-# Host read and scrub read of one faulty line in flight together
+# Host reads and a scrub read of one faulty line together, every trial held
+# by a firmware wait until all of them are queued
 TOP_TESTS += direct_scrub_collide
 direct_scrub_collide_BUILD := direct
 direct_scrub_collide_ARGS  := +test=scrub_collide +verilator+seed+31 $(TOP_RUN)
-# Known failure: the scrub detection of trial 0 comes before any host read of the line is in flight
-direct_scrub_collide_XFAIL := 1
 
 TOP_TESTS += switched_scrub_collide
 switched_scrub_collide_BUILD := switched
 switched_scrub_collide_ARGS  := +test=scrub_collide +verilator+seed+32 $(TOP_RUN)
-# Known failure: the scrub detection of trial 0 comes before any host detection is captured
-switched_scrub_collide_XFAIL := 1
 
 # Walker over extents added, cleared, released and reassigned
 TOP_TESTS += direct_scrub_owned
