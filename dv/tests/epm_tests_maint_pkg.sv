@@ -26,10 +26,18 @@ package epm_tests_maint_pkg;
   localparam int COUNT_MAX = 65535;
 
   // FIRST_INFO: VALID 0, KIND 2:1, SCRUB 3, SC 5:4, RANK 6, BG 10:8,
-  // BANK 13:12, HOST 19:16, SYNDROME 31:24. FIRST_RC: ROW 16:0, ENTRY 21:17,
-  // COL 29:24. Every other bit reads zero.
+  // BANK 13:12, HOST 19:16, SYNDROME 31:24. FIRST_RC: ROW 16:0, COL 29:24.
+  // Every other bit reads zero.
   localparam logic [31:0] INFO_UNLISTED = 32'h00F0_C880;
-  localparam logic [31:0] RC_UNLISTED = 32'hC0C0_0000;
+  localparam logic [31:0] RC_UNLISTED = 32'hC0FE_0000;
+
+  // Check matrix columns of data bits 0 to 31 (specification, section 5.1)
+  localparam logic [7:0] DATA_COLUMNS[DATA_BEAT_W] = '{
+      8'h07, 8'h0E, 8'h1C, 8'h38, 8'h70, 8'hE0, 8'hC1, 8'h83,
+      8'h0B, 8'h16, 8'h2C, 8'h58, 8'hB0, 8'h61, 8'hC2, 8'h85,
+      8'h13, 8'h26, 8'h4C, 8'h98, 8'h31, 8'h62, 8'hC4, 8'h89,
+      8'h15, 8'h2A, 8'h54, 8'hA8, 8'h51, 8'hA2, 8'h45, 8'h8A
+  };
 
   localparam int FWQ_COUNT_W = 5;
   localparam int STATUS_FWQ_IDLE = 8;
@@ -109,12 +117,9 @@ package epm_tests_maint_pkg;
   // Syndrome and fields of every ECC capture
   // ==========================================================================
 
-  // The check bits of a systematic SEC-DED code enter the syndrome as unit
-  // vectors, so a fault in the check bits alone has the fault mask as its
-  // syndrome. The data columns of the Hsiao code are not listed in the
-  // specification, so a single data-bit fault is held only to the code's
-  // own rules: a distinct column of odd weight of at least three. Two faults
-  // in one beat must give the sum of their columns.
+  // A fault in the check bits alone has the fault mask as its syndrome, and
+  // a single data-bit fault has the bit's column of the check matrix. Two
+  // faults in one beat give the sum of their columns and are uncorrectable.
   class epm_test_errlog_syndrome extends epm_maint_test;
     localparam int LINES = 8;
     localparam int INTERVAL = 1500;
@@ -133,8 +138,11 @@ package epm_tests_maint_pkg;
       next_line = 0;
     endfunction
 
-    static function int weight(input logic [7:0] value);
-      return $countones(value);
+    // A syndrome is corrected when it is one check bit or one data column
+    static function bit correctable(input logic [7:0] syndrome);
+      if ($countones(syndrome) == 1) return 1'b1;
+      foreach (DATA_COLUMNS[index]) if (DATA_COLUMNS[index] == syndrome) return 1'b1;
+      return 1'b0;
     endfunction
 
     // One host read of a line with faults planted in some beats. The line is
@@ -198,7 +206,7 @@ package epm_tests_maint_pkg;
     task check_bits_case(input int beat, input logic [7:0] bits);
       logic [7:0] syndrome;
       ecc_case($sformatf("check bits 0x%02h in beat %0d", bits, beat), '{beat}, '{{bits, 32'h0}},
-               weight(bits) % 2 == 0, 1'b1, bits, syndrome);
+               !correctable(bits), 1'b1, bits, syndrome);
     endtask
 
     // Scrub detections of two lines ahead of the walker: a CE with its
@@ -284,7 +292,6 @@ package epm_tests_maint_pkg;
       int                offsets     [LINES];
       logic        [7:0] syndrome;
       logic        [7:0] pair;
-      bit                distinct;
       use_queues();
       host = mem(0);
       env.bring_up();
@@ -314,32 +321,18 @@ package epm_tests_maint_pkg;
       check_bits_case(15, 8'h84);
       check_bits_case(7, 8'h5A);
 
-      // Each data bit alone
+      // Each data bit alone, against its column
       for (int bit_index = 0; bit_index < DATA_BEAT_W; bit_index++) begin
         ecc_case($sformatf("data bit %0d in beat %0d", bit_index, bit_index % BURST_BEATS),
-                 '{bit_index % BURST_BEATS}, '{40'(1) << bit_index}, 1'b0, 1'b0, 8'h0,
-                 data_column[bit_index]);
-        if (weight(data_column[bit_index]) % 2 == 0 || weight(data_column[bit_index]) < 3) begin
-          epm_log::error($sformatf(
-                         "data bit %0d: syndrome 0x%02h is not an odd column of weight 3 or more",
-                         bit_index,
-                         data_column[bit_index]
-                         ));
-        end
+                 '{bit_index % BURST_BEATS}, '{40'(1) << bit_index}, 1'b0, 1'b1,
+                 DATA_COLUMNS[bit_index], data_column[bit_index]);
       end
-      distinct = 1'b1;
-      for (int first = 0; first < DATA_BEAT_W; first++) begin
-        for (int second = first + 1; second < DATA_BEAT_W; second++) begin
-          if (data_column[first] == data_column[second]) distinct = 1'b0;
-        end
-      end
-      if (!distinct) epm_log::error("two data bits share a syndrome");
 
       // Two faults in one beat: two data bits, and a data bit with a check bit
-      pair = data_column[4] ^ data_column[27];
+      pair = DATA_COLUMNS[4] ^ DATA_COLUMNS[27];
       ecc_case("data bits 4 and 27 in beat 12", '{12}, '{40'h00_0800_0010}, 1'b1, 1'b1, pair,
                syndrome);
-      pair = data_column[9] ^ 8'h40;
+      pair = DATA_COLUMNS[9] ^ 8'h40;
       ecc_case("data bit 9 and check bit 6 in beat 5", '{5}, '{40'h40_0000_0200}, 1'b1, 1'b1, pair,
                syndrome);
 
@@ -352,7 +345,7 @@ package epm_tests_maint_pkg;
       ecc_case("CE in beats 1 and 14", '{1, 14}, '{40'h01_0000_0000, 40'h80_0000_0000}, 1'b0, 1'b1,
                8'h01, syndrome);
       ecc_case("data bit 31 in beat 0 and a check bit in beat 15", '{0, 15},
-               '{40'h00_8000_0000, 40'h02_0000_0000}, 1'b0, 1'b1, data_column[31], syndrome);
+               '{40'h00_8000_0000, 40'h02_0000_0000}, 1'b0, 1'b1, DATA_COLUMNS[31], syndrome);
       ecc_case("CE in every beat", '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15},
                '{
                    40'h01_0000_0000,
@@ -453,7 +446,8 @@ package epm_tests_maint_pkg;
     // Reports of each kind from every host before the counters are read
     localparam int FIRST_ROUND = (COUNT_MAX - 3) / DIRECT_PORTS;
 
-    epm_error_source sources [DIRECT_PORTS];
+    epm_error_source sources   [DIRECT_PORTS];
+    bit              bank_taken[int];
     epm_apb_addr_t   counters[           4];
     int              causes  [           4];
     string           names   [           4];
@@ -494,6 +488,36 @@ package epm_tests_maint_pkg;
       end
     endtask
 
+    // Lines of a host, the same number on every subchannel, each on a bank
+    // that no line taken before uses. The search starts in a region of the
+    // host's own, so that each host has its region cleared once.
+    function void distinct_lines(input int host, input int index, ref epm_haddr_t lines[$]);
+      epm_haddr_t     addr;
+      epm_dline_t     dline;
+      epm_dram_addr_t dram;
+      int             key;
+      int             taken[SUBCHANNELS];
+      foreach (taken[sc]) taken[sc] = 0;
+      for (int step = 0; step < 16 && lines.size() < 2 * FAULTY_PER_HOST; step++) begin
+        for (int line = 0; line < 1024 && lines.size() < 2 * FAULTY_PER_HOST; line++) begin
+          addr  = own_line((index + DIRECT_PORTS * step) % 16, line);
+          dline = own_dline(host, addr);
+          dram  = dline_dram(dline);
+          key   = ((int'(dline_sc(dline)) * RANKS + int'(dram.rank)) * BANK_GROUPS + int'(dram.bg)) *
+              BANKS_PER_BG + int'(dram.bank);
+          if (bank_taken.exists(key) || taken[dline_sc(dline)] == 2 * FAULTY_PER_HOST / SUBCHANNELS)
+            continue;
+          bank_taken[key] = 1'b1;
+          taken[dline_sc(dline)]++;
+          lines.push_back(addr);
+        end
+      end
+      if (lines.size() != 2 * FAULTY_PER_HOST) begin
+        $fatal(1, "host %0d: %0d lines on banks of their own, expected %0d", host, lines.size(),
+               2 * FAULTY_PER_HOST);
+      end
+    endfunction
+
     // The first hosts send count reports of every kind; the run is quiet after
     task round(input int count, input int hosts = DIRECT_PORTS);
       for (int host = 0; host < hosts; host++) sources[host].add(count);
@@ -504,23 +528,19 @@ package epm_tests_maint_pkg;
       epm_host_req writes [$];
       epm_dline_t  line;
       int          host;
-      int          bank;
-      int          column;
       if (env.switched) $fatal(1, "errlog_saturate runs in the direct build");
       use_queues();
 
-      // Faulty lines of region 0 of each host's extent, spread over every
-      // subchannel and bank, written first so that the clear is behind them
+      // Faulty lines, written first so that the clear is behind them. Each
+      // takes a bank of its subchannel that no other faulty line uses, so
+      // that every read of the run after the first to a bank hits its row.
       env.bring_up();
       for (int index = 0; index < DIRECT_PORTS; index++) begin
+        epm_haddr_t lines[$];
         host          = mem(index);
         sources[host] = new(host);
-        for (int number = 0; number < 2 * FAULTY_PER_HOST; number++) begin
-          bank   = (number / SUBCHANNELS) % BANKS_PER_BG;
-          column = 9 + 4 * index;
-          writes.push_back(
-              send(host, OPC_WRITE, CLASS_BW, bank_line(0, number % SUBCHANNELS, bank, column)));
-        end
+        distinct_lines(host, index, lines);
+        foreach (lines[number]) writes.push_back(send(host, OPC_WRITE, CLASS_BW, lines[number]));
       end
       foreach (writes[index]) wait_answer(writes[index], 80000);
       env.wait_quiet();
@@ -1016,16 +1036,19 @@ package epm_tests_maint_pkg;
   // ==========================================================================
 
   // Host 0 owns extent 0, so the walker reads region 0 of it line by line
-  // from device line 0. Refresh is off and SCRUB_RATE raises every waiting
-  // scrub request above the background clear, so the RD of a scrub read
-  // follows its hand-off to admission by a nearly constant delay.
+  // from device line 0, and the other extents are released. Refresh is off
+  // and SCRUB_RATE raises every waiting scrub request above the background
+  // clear, so the RD of a scrub read follows its hand-off to admission by a
+  // constant delay except where a zero write of the clear is in its way.
+  // The hand-off that follows an enable after a core reset or a long pause
+  // comes a fixed number of cycles after the enable, so the RDs of those
+  // two cases must follow their enables equally closely.
   class epm_test_scrub_interval extends epm_maint_test;
     localparam int INTERVAL = 400;
     localparam int LONG_INTERVAL = 1000;
-    // Spread of the hand-off to RD delay between two scrub reads
+    // Spread of the hand-off to RD delay that a zero write of the clear on
+    // the same subchannel can add (bus turnaround and tWTR)
     localparam int JITTER = 16;
-    // RD of the first line after an enable that starts the walker at once
-    localparam int PROMPT = INTERVAL / 4;
     localparam int COUNTED = 20;
 
     function new(input epm_env env);
@@ -1098,27 +1121,36 @@ package epm_tests_maint_pkg;
       epm_dline_t last;
       longint     last_clock;
       longint     enabled;
+      longint     first_delay;
       int         start;
       int         counts     [2];
       use_queues();
+      first_delay = 0;
       env.setup.host[mem(0)].set_range(0, UNIT_OWN, 1, 0);
       env.setup.host[mem(0)].set_range(4, UNIT_OWN, 1, 0);
       env.setup.host[mem(0)].extents.delete();
       env.setup.host[mem(0)].extents.push_back(0);
       env.bring_up();
+      for (int index = 1; index < env.mem_hosts.size(); index++) begin
+        command(EXTCMD_RELEASE, mem(index), own_extent(mem(index)), 1'b0);
+      end
       clear_regions(mem(0), '{0});
       wait_all();
       start_watch();
       env.apb.write(REG_SCRUB_RATE, 32'd1024);
 
-      // ---- Steady rate from line 0 ----
+      // ---- First enable since the core reset, then a steady rate ----
       start = events.size();
+      enabled = dram_now;
       set_scrub(1'b1, INTERVAL);
       wait_reads(start, COUNTED + 1, (COUNTED + 2) * INTERVAL, lines, clocks);
       if (lines.size() > COUNTED) begin
         if (lines[0] != '0)
           epm_log::error({"first scrub read at ", dline_text(lines[0]), ", expected device line 0"
                          });
+        first_delay = clocks[0] - enabled;
+        epm_log::info($sformatf(
+                      "first scrub RD %0d DRAM clocks after the first enable", first_delay));
         for (int index = 1; index <= COUNTED; index++) begin
           expect_next(lines[index-1], lines[index], $sformatf("read %0d", index));
           expect_gap(clocks[index-1], clocks[index], INTERVAL, $sformatf("read %0d", index));
@@ -1145,12 +1177,13 @@ package epm_tests_maint_pkg;
         expect_next(last, lines[0], "after a long pause");
         expect_next(lines[0], lines[1], "after a long pause");
         epm_log::info($sformatf(
-                      "first scrub RD %0d cycles after the enable", (clocks[0] - enabled) / SLOTS));
-        if (clocks[0] - enabled > longint'(PROMPT * SLOTS)) begin
+                      "first scrub RD %0d DRAM clocks after an enable that followed a long pause",
+                      clocks[0] - enabled));
+        if (clocks[0] - enabled < first_delay - longint'(JITTER * SLOTS) ||
+            clocks[0] - enabled > first_delay + longint'(JITTER * SLOTS)) begin
           epm_log::error($sformatf(
-                         "first scrub RD %0d cycles after an enable that followed a long pause",
-                         (clocks[0] - enabled) / SLOTS
-                         ));
+                         "first scrub RD %0d DRAM clocks after an enable that followed a long pause, %0d after the first enable",
+                         clocks[0] - enabled, first_delay));
         end
         expect_gap(clocks[0], clocks[1], INTERVAL, "after a long pause");
       end
@@ -1216,6 +1249,180 @@ package epm_tests_maint_pkg;
   endclass
 
   // ==========================================================================
+  // Histogram read while its lane streams samples
+  // ==========================================================================
+
+  // Firmware waits hold all four subchannels while one host queues as many
+  // reads of open rows as the tracker takes. Released together, they return
+  // faster than the host port drains them, so the lane sends a latency
+  // sample in nearly every core cycle while software reads the lane's bins
+  // back to back. Every read answered after the clear must be counted.
+  class epm_test_hist_stream extends epm_maint_test;
+    localparam int SHIFT = 4;
+    localparam int ROUNDS = 4;
+    localparam int READS = 112;
+    localparam int HOLD = 700;
+    // Host cycles with a response in each, in a row, that show the lane
+    // streaming at the port's full rate
+    localparam int STREAM_WANTED = 48;
+    // Time from the host port into the core and from the core back, in core
+    // cycles, that a host-side latency may exceed the histogram's
+    localparam real CROSSING_MAX = 24.0;
+
+    int host;
+    int lane;
+
+    function new(input epm_env env);
+      super.new(env);
+      env.setup.refresh.enable = 1'b0;
+    endfunction
+
+    static function int bin_of(input real cycles);
+      int bin;
+      if (cycles < 0.0) return 0;
+      bin = int'($floor(cycles)) >> SHIFT;
+      return bin > BINS - 1 ? BINS - 1 : bin;
+    endfunction
+
+    task hold_all(input int cycles);
+      for (int sc = 0; sc < SUBCHANNELS; sc++) begin
+        env.apb.write(fwq_addr(sc, FWQ_DATA_OFS), {4'h0, 12'(cycles), 16'h0});
+        env.apb.write(fwq_addr(sc, FWQ_PUSH_OFS), 32'(FW_WAIT));
+        env.apb.write(fwq_addr(sc, FWQ_DATA_OFS), {4'h0, 12'd1, 16'h0});
+        env.apb.write(fwq_addr(sc, FWQ_PUSH_OFS), 32'(FW_WAIT));
+      end
+    endtask
+
+    // Longest run of host cycles each with a response of the host
+    function int longest_stream();
+      realtime answered[$];
+      int      run;
+      answered.delete();
+      foreach (env.sb.lat_samples[index]) begin
+        if (env.sb.lat_samples[index].host == host) begin
+          answered.push_back(env.sb.lat_samples[index].answered);
+        end
+      end
+      answered.sort();
+      longest_stream = answered.size() != 0 ? 1 : 0;
+      run = 1;
+      for (int index = 1; index < answered.size(); index++) begin
+        if (answered[index] - answered[index-1] < 1.5 * HOST_PERIOD_PS) run++;
+        else run = 1;
+        if (run > longest_stream) longest_stream = run;
+      end
+    endfunction
+
+    virtual task run();
+      epm_host_req        reads[$];
+      int                 counts[BINS];
+      int                 total;
+      int                 low;
+      int                 high;
+      int                 seen;
+      int                 polls;
+      int                 stream;
+      real                cycles;
+      logic        [31:0] data;
+      use_queues();
+      host = mem(0);
+      lane = env.direct ? host : env.lane_of(host);
+
+      // One host with the read limit to fill the tracker. In the switched
+      // build it also takes half of the port's 64 credits, and the limits
+      // of all hosts stay within 256.
+      env.setup.host[host].qos.read_limit = 9'd128;
+      if (env.switched) begin
+        for (int other = 0; other < env.hosts; other++) begin
+          env.setup.host[other].qos.credits_lat = 6'd1;
+          env.setup.host[other].qos.credits_bw  = other == host ? 6'd32 : 6'd1;
+          if (other != host) env.setup.host[other].qos.read_limit = 9'd8;
+        end
+        env.agent_of(host).host_rsp_slots[host] = 64;
+      end
+      for (int port = 0; port < env.ports; port++) env.agents[port].knobs.rsp_slots = 32;
+      env.bring_up();
+      clear_regions(host, '{0});
+      wait_all();
+
+      env.apb.write(REG_HIST_CTRL, 32'(SHIFT));
+      env.apb.write(REG_HIST_CLEAR, 32'h1);
+      env.wait_cycles((env.switched ? MAX_HOSTS * BINS : BINS) + 8);
+      env.sb.keep_samples = 1'b1;
+
+      // Each round queues its reads behind the held subchannels, then reads
+      // the bins until every read is answered
+      polls = 0;
+      for (int round = 0; round < ROUNDS; round++) begin
+        hold_all(HOLD);
+        reads.delete();
+        for (int index = 0; index < READS; index++) begin
+          reads.push_back(send(host, OPC_READ, CLASS_BW, own_line(0, (round * READS + index) % 1024)));
+        end
+        fork
+          begin
+            foreach (reads[index]) wait_answer(reads[index], 4 * HOLD + 20000);
+          end
+          begin
+            int bin;
+            bin = 0;
+            while (reads[$].port < 0 || req_item(reads[$]) != null) begin
+              env.apb.read(bin_addr(lane, host, bin), data);
+              bin = (bin + 1) % BINS;
+              polls++;
+            end
+          end
+        join
+      end
+      env.wait_quiet();
+      env.wait_cycles(200);
+
+      // Every answered read counted once, each in its bin or up to the
+      // crossing time lower
+      for (int bin = 0; bin < BINS; bin++) begin
+        env.apb.read(bin_addr(lane, host, bin), data);
+        counts[bin] = int'(data);
+      end
+      seen = 0;
+      foreach (env.sb.lat_samples[index]) if (env.sb.lat_samples[index].host == host) seen++;
+      total = 0;
+      foreach (counts[bin]) total += counts[bin];
+      stream = longest_stream();
+      epm_log::info($sformatf("lane %0d host %0d: %0d reads answered, %0d counted, %0d bin reads during the streams, longest run of responses %0d host cycles: %p",
+                              lane, host, seen, total, polls, stream, counts));
+      if (seen != ROUNDS * READS) begin
+        epm_log::error($sformatf("%0d reads answered, expected %0d", seen, ROUNDS * READS));
+      end
+      if (total != seen) begin
+        epm_log::error($sformatf("lane %0d host %0d histogram holds %0d reads, %0d were answered",
+                                 lane, host, total, seen));
+      end
+      for (int boundary = 1; boundary < BINS; boundary++) begin
+        low   = 0;
+        high  = 0;
+        total = 0;
+        for (int bin = 0; bin < boundary; bin++) total += counts[bin];
+        foreach (env.sb.lat_samples[index]) begin
+          if (env.sb.lat_samples[index].host != host) continue;
+          cycles = (env.sb.lat_samples[index].answered - env.sb.lat_samples[index].sent) /
+              CORE_PERIOD_PS;
+          if (bin_of(cycles) < boundary) low++;
+          if (bin_of(cycles - CROSSING_MAX) < boundary) high++;
+        end
+        if (total < low || total > high) begin
+          epm_log::error($sformatf("%0d reads below bin %0d, the host-side latencies allow %0d to %0d",
+                                   total, boundary, low, high));
+        end
+      end
+      if (stream < STREAM_WANTED) begin
+        epm_log::error($sformatf("longest run of responses %0d host cycles, the stream needs %0d",
+                                 stream, STREAM_WANTED));
+      end
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
   // Selection
   // ==========================================================================
 
@@ -1224,6 +1431,7 @@ package epm_tests_maint_pkg;
     epm_test_errlog_saturate errlog_saturate;
     epm_test_fwq_queue       fwq_queue;
     epm_test_scrub_interval  scrub_interval;
+    epm_test_hist_stream     hist_stream;
     case (name)
       "errlog_syndrome": begin
         errlog_syndrome = new(env);
@@ -1240,6 +1448,10 @@ package epm_tests_maint_pkg;
       "scrub_interval": begin
         scrub_interval = new(env);
         return scrub_interval;
+      end
+      "hist_stream": begin
+        hist_stream = new(env);
+        return hist_stream;
       end
       default: return null;
     endcase

@@ -28,3 +28,12 @@ TOP_TESTS += direct_scrub_interval
 direct_scrub_interval_BUILD := direct
 direct_scrub_interval_ARGS  := +test=scrub_interval +verilator+seed+3805 $(TOP_RUN)
 direct_scrub_interval_XFAIL := 1
+
+# ---- Histogram read while its lane streams samples ----
+TOP_TESTS += direct_hist_stream
+direct_hist_stream_BUILD := direct
+direct_hist_stream_ARGS  := +test=hist_stream +verilator+seed+3806 $(TOP_RUN)
+
+TOP_TESTS += switched_hist_stream
+switched_hist_stream_BUILD := switched
+switched_hist_stream_ARGS  := +test=hist_stream +verilator+seed+3807 $(TOP_RUN)
