@@ -408,72 +408,357 @@ package epm_tests_perf_pkg;
   // ==========================================================================
 
   class epm_test_latency extends epm_perf_test;
+    // Core cycles a rank of a subchannel must have been left alone by every
+    // other request before a sample is sent to it
+    localparam int QUIET_CYCLES = 150;
+    localparam int SAMPLES_WANTED = 32;
+    localparam int ATTEMPT_LIMIT = 64;
+    localparam int PICK_LIMIT = 20000;
+    // Regions cleared for the samples, two on each rank
+    localparam int SAMPLE_REGIONS[4] = '{0, 1, 8, 9};
+
+    // Last core cycle with an ACT, RD, WR or PRE on each rank, and the open
+    // state of every bank, from the PHY interface
+    longint cycle;
+    longint rank_busy[SUBCHANNELS][RANKS];
+    bit     bank_open[SUBCHANNELS][RANKS][BANK_GROUPS][BANKS_PER_BG];
+    longint bank_used[SUBCHANNELS][RANKS][BANK_GROUPS][BANKS_PER_BG];
+    int     act_count[SUBCHANNELS][RANKS];
+    int     wr_count [SUBCHANNELS][RANKS];
+
     function new(input epm_env env);
       super.new(env);
     endfunction
 
-    virtual task run();
-      bit   found;
-      real  front;
-      real  back;
-      real  total;
-      int   refresh;
-      int   writes;
-      real  worst;
-      real  worst_quiet;
-      real  worst_refresh;
-      real  worst_total;
-      int   samples;
-      int   quiet;
-      int   skipped;
-      use_queues();
-      env.bring_up();
-
-      // Clear regions 0 to 3 of every extent by one demand write each
-      foreach (env.mem_hosts[index]) clear_regions(mem(index), 0, 4);
-      env.wait_quiet();
-      env.wait_cycles(3000);
-
-      worst         = 0.0;
-      worst_quiet   = 0.0;
-      worst_refresh = 0.0;
-      worst_total   = 0.0;
-      samples       = 0;
-      quiet         = 0;
-      skipped       = 0;
-      for (int round = 0; round < 8; round++) begin
-        foreach (env.mem_hosts[index]) begin
-          idle_read(mem(index), round % 2 ? CLASS_LAT : CLASS_BW, closed_bank_line(index, round),
-                    found, front, back, total, refresh, writes);
-          env.wait_cycles(400 + random.range(0, 11));
-
-          // Refresh makes a sample not idle. The background clear, which
-          // every added extent runs for millions of cycles, is counted and
-          // shown.
-          if (!found) continue;
-          if (refresh != 0) begin
-            skipped++;
-            if (front + back > worst_refresh) worst_refresh = front + back;
-          end else begin
-            samples++;
-            if (front + back > worst) worst = front + back;
-            if (total > worst_total) worst_total = total;
-            if (writes == 0) begin
-              quiet++;
-              if (front + back > worst_quiet) worst_quiet = front + back;
-            end
+    task watch_banks();
+      epm_phy_cmd_t cmd;
+      cycle = 0;
+      foreach (rank_busy[sc, rank]) begin
+        rank_busy[sc][rank] = -1000000;
+        act_count[sc][rank] = 0;
+        wr_count[sc][rank]  = 0;
+      end
+      foreach (bank_open[sc, rank, group, bank]) begin
+        bank_open[sc][rank][group][bank] = 1'b0;
+        bank_used[sc][rank][group][bank] = -1000000;
+      end
+      forever begin
+        @(env.phy_vif.cb);
+        cycle++;
+        for (int sc = 0; sc < SUBCHANNELS; sc++) begin
+          for (int slot = 0; slot < SLOTS; slot++) begin
+            cmd = env.phy_vif.cb.cmd[sc][slot];
+            case (cmd.cmd)
+              CMD_ACT: begin
+                bank_open[sc][cmd.rank][cmd.bg][cmd.bank] = 1'b1;
+                rank_busy[sc][cmd.rank] = cycle;
+                act_count[sc][cmd.rank]++;
+              end
+              CMD_RD, CMD_WR: begin
+                if (cmd.cmd == CMD_WR) wr_count[sc][cmd.rank]++;
+                if (cmd.ap) bank_open[sc][cmd.rank][cmd.bg][cmd.bank] = 1'b0;
+                rank_busy[sc][cmd.rank] = cycle;
+              end
+              CMD_PRE: begin
+                bank_open[sc][cmd.rank][cmd.bg][cmd.bank] = 1'b0;
+                rank_busy[sc][cmd.rank] = cycle;
+              end
+              CMD_PREAB, CMD_REFAB: begin
+                for (int group = 0; group < BANK_GROUPS; group++) begin
+                  for (int bank = 0; bank < BANKS_PER_BG; bank++) begin
+                    bank_open[sc][cmd.rank][group][bank] = 1'b0;
+                  end
+                end
+                rank_busy[sc][cmd.rank] = cycle;
+              end
+              CMD_PRESB, CMD_REFSB: begin
+                for (int group = 0; group < BANK_GROUPS; group++) begin
+                  bank_open[sc][cmd.rank][group][cmd.bank] = 1'b0;
+                end
+                rank_busy[sc][cmd.rank] = cycle;
+              end
+              default: ;
+            endcase
           end
         end
       end
-      epm_log::info($sformatf("idle closed-bank latency: worst %.2f core cycles added over %0d samples, %.2f over the %0d without clear writes, limit %.0f",
-                              worst, samples, worst_quiet, quiet, IDLE_LIMIT_CYCLES));
-      epm_log::info($sformatf("worst idle request-to-response time %.2f core cycles; %0d samples with refresh ahead of the data left out, worst %.2f added",
-                              worst_total, skipped, worst_refresh));
-      if (samples < 16) epm_log::error($sformatf("only %0d idle latency samples", samples));
+    endtask
+
+    // A line of the host's cleared sample regions whose rank no other request
+    // has touched for QUIET_CYCLES and whose bank is closed, the bank used
+    // longest ago first. The search waits while every rank is busy.
+    task pick_line(input int host, output epm_haddr_t addr, output bit found, output int sc_picked,
+                   output int rank_picked);
+      epm_haddr_t     candidate;
+      epm_dram_addr_t dram;
+      int             sc;
+      int             waited;
+      longint         oldest;
+      found  = 1'b0;
+      waited = 0;
+      while (!found && waited < PICK_LIMIT) begin
+        oldest = cycle;
+        foreach (SAMPLE_REGIONS[region]) begin
+          for (int line = region; line < 1024; line += 37) begin
+            candidate = own_line(SAMPLE_REGIONS[region], line);
+            dram      = dline_dram(own_dline(host, candidate));
+            sc        = int'(dline_sc(own_dline(host, candidate)));
+            if (cycle - rank_busy[sc][dram.rank] < QUIET_CYCLES) continue;
+            if (bank_open[sc][dram.rank][dram.bg][dram.bank]) continue;
+            if (bank_used[sc][dram.rank][dram.bg][dram.bank] < oldest) begin
+              oldest = bank_used[sc][dram.rank][dram.bg][dram.bank];
+              addr   = candidate;
+              found  = 1'b1;
+            end
+          end
+        end
+        if (!found) begin
+          env.wait_cycles(10);
+          waited += 10;
+        end
+      end
+      if (found) begin
+        dram = dline_dram(own_dline(host, addr));
+        sc   = int'(dline_sc(own_dline(host, addr)));
+        bank_used[sc][dram.rank][dram.bg][dram.bank] = cycle;
+        sc_picked   = sc;
+        rank_picked = int'(dram.rank);
+      end
+    endtask
+
+    virtual task run();
+      epm_haddr_t addr;
+      bit         found;
+      bit         picked;
+      real        front;
+      real        back;
+      real        total;
+      int         refresh;
+      int         writes;
+      real        worst;
+      real        worst_total;
+      int         samples;
+      int         attempts;
+      int         busy;
+      int         skipped;
+      int         host;
+      int         sc;
+      int         rank;
+      int         acts;
+      int         wrs;
+      use_queues();
+      env.bring_up();
+      fork
+        watch_banks();
+      join_none
+
+      // Two regions of each rank of every extent cleared by a demand write
+      foreach (env.mem_hosts[index]) begin
+        foreach (SAMPLE_REGIONS[region]) begin
+          void'(send(mem(index), OPC_WRITE, CLASS_BW, own_line(SAMPLE_REGIONS[region], 0)));
+        end
+      end
+      env.wait_quiet();
+      env.wait_cycles(3000);
+
+      // Each sample goes to a rank that the background clear has left alone,
+      // so no zero write opens its bank or holds its ACT. A refresh of the
+      // rank still makes a sample not idle, and a zero write that reaches
+      // the rank after the pick does too, and such a sample is taken again.
+      worst       = 0.0;
+      worst_total = 0.0;
+      samples     = 0;
+      attempts    = 0;
+      busy        = 0;
+      skipped     = 0;
+      while (samples < SAMPLES_WANTED && attempts < ATTEMPT_LIMIT) begin
+        host = mem(attempts);
+        pick_line(host, addr, picked, sc, rank);
+        if (!picked) begin
+          epm_log::error($sformatf("no quiet rank with a closed bank for host %0d within %0d cycles",
+                                   host, PICK_LIMIT));
+          break;
+        end
+        attempts++;
+        acts = act_count[sc][rank];
+        wrs  = wr_count[sc][rank];
+        idle_read(host, attempts % 2 ? CLASS_LAT : CLASS_BW, addr, found, front, back, total,
+                  refresh, writes);
+        acts = act_count[sc][rank] - acts;
+        wrs  = wr_count[sc][rank] - wrs;
+        env.wait_cycles(400 + random.range(0, 11));
+        if (!found || acts != 1 || wrs != 0) begin
+          busy++;
+          continue;
+        end
+        if (refresh != 0) begin
+          skipped++;
+          continue;
+        end
+        samples++;
+        if (front + back > worst) worst = front + back;
+        if (total > worst_total) worst_total = total;
+      end
+      epm_log::info($sformatf("idle closed-bank latency: worst %.2f core cycles added over %0d samples, limit %.0f",
+                              worst, samples, IDLE_LIMIT_CYCLES));
+      epm_log::info($sformatf("worst idle request-to-response time %.2f core cycles; of %0d attempts, %0d met a write or an open bank after the pick and %0d a refresh, and were taken again",
+                              worst_total, attempts, busy, skipped));
+      if (samples < SAMPLES_WANTED) begin
+        epm_log::error($sformatf("only %0d idle latency samples in %0d attempts", samples, attempts));
+      end
+      if (busy > attempts / 4) begin
+        epm_log::error($sformatf("%0d of %0d samples met other traffic on their rank", busy, attempts));
+      end
       if (worst > IDLE_LIMIT_CYCLES) begin
         epm_log::error($sformatf("idle closed-bank latency %.2f cycles is over the limit of %.0f",
                                  worst, IDLE_LIMIT_CYCLES));
       end
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // Read that meets a background zero write to its bank
+  // ==========================================================================
+
+  // Each sample waits for a zero write of the background clear to open a
+  // row of a bank, and sends at once a read of another row of that bank from
+  // a cleared region, so the read has to wait for the write's recovery and
+  // a precharge before its ACT. Its added latency is measured as the idle
+  // one is.
+  class epm_test_latency_zero_write extends epm_test_latency;
+    localparam int ZERO_SAMPLES = 16;
+    localparam int MEET_LIMIT = 40000;
+
+    function new(input epm_env env);
+      super.new(env);
+    endfunction
+
+    // Last WR of each subchannel and the cycle it issued
+    epm_phy_cmd_t last_wr   [SUBCHANNELS];
+    longint       last_wr_at[SUBCHANNELS];
+
+    task watch_writes();
+      foreach (last_wr_at[sc]) last_wr_at[sc] = -1;
+      forever begin
+        @(env.phy_vif.cb);
+        for (int sc = 0; sc < SUBCHANNELS; sc++) begin
+          for (int slot = 0; slot < SLOTS; slot++) begin
+            if (env.phy_vif.cb.cmd[sc][slot].cmd == CMD_WR) begin
+              last_wr[sc]    = env.phy_vif.cb.cmd[sc][slot];
+              last_wr_at[sc] = cycle;
+            end
+          end
+        end
+      end
+    endtask
+
+    // Lines of the cleared sample regions of every memory host by bank
+    int          line_host[int][$];
+    epm_haddr_t  line_addr[int][$];
+    logic [16:0] line_row [int][$];
+
+    static function int bank_key(input int sc, input epm_dram_addr_t dram);
+      return ((sc * RANKS + int'(dram.rank)) * BANK_GROUPS + int'(dram.bg)) * BANKS_PER_BG +
+          int'(dram.bank);
+    endfunction
+
+    function void index_lines();
+      epm_dline_t     dline;
+      epm_dram_addr_t dram;
+      int             key;
+      foreach (env.mem_hosts[index]) begin
+        foreach (SAMPLE_REGIONS[region]) begin
+          for (int line = 0; line < 1024; line++) begin
+            dline = own_dline(mem(index), own_line(SAMPLE_REGIONS[region], line));
+            dram  = dline_dram(dline);
+            key   = bank_key(int'(dline_sc(dline)), dram);
+            line_host[key].push_back(mem(index));
+            line_addr[key].push_back(own_line(SAMPLE_REGIONS[region], line));
+            line_row[key].push_back(17'(dram.row));
+          end
+        end
+      end
+    endfunction
+
+    // A line on the bank of a WR issued in the last two cycles, in another row
+    task meet_write(output int host, output epm_haddr_t addr, output bit found);
+      epm_dram_addr_t dram;
+      int             key;
+      int             waited;
+      found  = 1'b0;
+      waited = 0;
+      while (!found && waited < MEET_LIMIT) begin
+        env.wait_cycles(1);
+        waited++;
+        for (int sc = 0; sc < SUBCHANNELS && !found; sc++) begin
+          if (last_wr_at[sc] < 0 || cycle - last_wr_at[sc] > 1) continue;
+          dram.rank = last_wr[sc].rank;
+          dram.bg   = last_wr[sc].bg;
+          dram.bank = last_wr[sc].bank;
+          key       = bank_key(sc, dram);
+          if (!line_addr.exists(key)) continue;
+          foreach (line_addr[key][index]) begin
+            if (line_row[key][index] != 17'(last_wr[sc].row)) begin
+              host  = line_host[key][index];
+              addr  = line_addr[key][index];
+              found = 1'b1;
+              break;
+            end
+          end
+        end
+      end
+    endtask
+
+    virtual task run();
+      epm_haddr_t addr;
+      bit         met;
+      bit         found;
+      real        front;
+      real        back;
+      real        total;
+      int         refresh;
+      int         writes;
+      real        worst;
+      int         samples;
+      int         host;
+      use_queues();
+      env.bring_up();
+      fork
+        watch_banks();
+        watch_writes();
+      join_none
+      foreach (env.mem_hosts[index]) begin
+        foreach (SAMPLE_REGIONS[region]) begin
+          void'(send(mem(index), OPC_WRITE, CLASS_BW, own_line(SAMPLE_REGIONS[region], 0)));
+        end
+      end
+      env.wait_quiet();
+      env.wait_cycles(3000);
+      index_lines();
+
+      worst   = 0.0;
+      samples = 0;
+      for (int attempt = 0; attempt < 2 * ZERO_SAMPLES && samples < ZERO_SAMPLES; attempt++) begin
+        meet_write(host, addr, met);
+        if (!met) begin
+          epm_log::error($sformatf("no zero write met a bank of a cleared line within %0d cycles",
+                                   MEET_LIMIT));
+          break;
+        end
+        idle_read(host, attempt % 2 ? CLASS_LAT : CLASS_BW, addr, found, front, back, total,
+                  refresh, writes);
+        env.wait_cycles(200);
+        if (!found || refresh != 0) continue;
+        samples++;
+        if (front + back > worst) worst = front + back;
+      end
+      epm_log::info($sformatf("read meeting a zero write to its bank: worst %.2f core cycles added over %0d samples",
+                              worst, samples));
+      if (samples < ZERO_SAMPLES) begin
+        epm_log::error($sformatf("only %0d samples met a zero write to their bank", samples));
+      end
+      epm_log::error("the specification gives no limit for a read that meets a zero write to its bank");
       env.finish();
     endtask
   endclass
@@ -1032,6 +1317,7 @@ package epm_tests_perf_pkg;
 
   function automatic epm_test make_test(input string name, input epm_env env);
     epm_test_latency         latency;
+    epm_test_latency_zero_write latency_zero_write;
     epm_test_bandwidth       bandwidth;
     epm_test_bandwidth_mixed bandwidth_mixed;
     epm_test_lat_load        lat_load;
@@ -1042,6 +1328,10 @@ package epm_tests_perf_pkg;
       "latency": begin
         latency = new(env);
         return latency;
+      end
+      "latency_zero_write": begin
+        latency_zero_write = new(env);
+        return latency_zero_write;
       end
       "bandwidth": begin
         bandwidth = new(env);

@@ -10,8 +10,19 @@ direct_latency_ARGS  := +test=latency +verilator+seed+7707 $(TOP_RUN)
 TOP_TESTS += switched_latency
 switched_latency_BUILD := switched
 switched_latency_ARGS  := +test=latency +verilator+seed+7708 $(TOP_RUN)
-# Known failure: one idle read finds its bank opened by a background zero write and waits for tWR and tRP
-switched_latency_XFAIL := 1
+
+# ---- Read that meets a background zero write to its bank ----
+TOP_TESTS += direct_latency_zero_write
+direct_latency_zero_write_BUILD := direct
+direct_latency_zero_write_ARGS  := +test=latency_zero_write +verilator+seed+7709 $(TOP_RUN)
+# Known failure: the specification gives no limit for this case, so the figure is measured and not judged
+direct_latency_zero_write_XFAIL := 1
+
+TOP_TESTS += switched_latency_zero_write
+switched_latency_zero_write_BUILD := switched
+switched_latency_zero_write_ARGS  := +test=latency_zero_write +verilator+seed+7710 $(TOP_RUN)
+# Known failure: the specification gives no limit for this case, so the figure is measured and not judged
+switched_latency_zero_write_XFAIL := 1
 
 # ---- Bandwidth ----
 TOP_TESTS += direct_bandwidth
