@@ -41,11 +41,15 @@ package epm_scoreboard_pkg;
   // Load hint bounds
   // ==========================================================================
 
-  // The crossings have no specified latency, so the bounds assume that a
-  // request is in the pool within HINT_IN_CYCLES core cycles of being sent
-  // and that a credit return reaches the host within HINT_OUT_CYCLES plus
-  // one host cycle for every credit of the port that may queue ahead of it.
-  localparam int HINT_IN_CYCLES  = 24;
+  // A request counts in its host's hint HINT_IN_CYCLES core cycles after it
+  // is driven: one host cycle to the edge that samples it, at most 6.2 core
+  // cycles of crossing into the pool (specification, section 10), one cycle
+  // until it is counted and the two cycles by which the hint lags its inputs
+  // (section 12.3), 10.4 in all, with one more for placing a time in a core
+  // cycle. The specification gives no latency for a credit return, so the
+  // bounds assume that one reaches the host within HINT_OUT_CYCLES plus one
+  // host cycle for every credit of the port that may queue ahead of it.
+  localparam int HINT_IN_CYCLES  = 12;
   localparam int HINT_OUT_CYCLES = 24;
   localparam int HINT_LAG_CYCLES = 128;
   localparam int HINT_RING       = 16384;
