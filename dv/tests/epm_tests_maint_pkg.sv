@@ -1215,6 +1215,28 @@ package epm_tests_maint_pkg;
         expect_gap(clocks[0], clocks[1], LONG_INTERVAL, "at the long INTERVAL");
       end
 
+      // ---- A shorter INTERVAL than the cycles already counted ends the
+      // interval two cycles after the write, two cycles sooner than an
+      // enable hands over its read ----
+      last       = lines[$];
+      last_clock = clocks[$];
+      while (dram_now < last_clock + longint'(LONG_INTERVAL / 2 * SLOTS)) env.wait_cycles(1);
+      start   = events.size();
+      enabled = dram_now;
+      set_scrub(1'b1, INTERVAL / 4);
+      wait_reads(start, 1, LONG_INTERVAL, lines, clocks);
+      if (lines.size() >= 1) begin
+        expect_next(last, lines[0], "after INTERVAL shrank");
+        epm_log::info($sformatf("scrub RD %0d DRAM clocks after the write that shrank INTERVAL",
+                                clocks[0] - enabled));
+        if (clocks[0] - enabled < first_delay - longint'((2 + JITTER) * SLOTS) ||
+            clocks[0] - enabled > first_delay - longint'((2 - JITTER) * SLOTS)) begin
+          epm_log::error($sformatf(
+                         "scrub RD %0d DRAM clocks after the write that shrank INTERVAL, expected two cycles less than the %0d after an enable",
+                         clocks[0] - enabled, first_delay));
+        end
+      end
+
       // ---- INTERVAL 0 acts as 1 ----
       for (int round = 0; round < 2; round++) begin
         set_scrub(1'b0, round);
