@@ -524,16 +524,21 @@ package epm_tests_errlog_pkg;
   // Scrub read and host read of uncorrectable lines in one cycle
   // ==========================================================================
 
-  // The walker reads region 0 of the first owned extent line by line, one
+  // The walker reads region 8 of the first owned extent line by line, one
   // line every INTERVAL cycles. Each trial plants an uncorrectable error in
-  // the walker's next line and in a line of another subchannel, and sends a
-  // latency-class host read of the second so that both bursts should end in
-  // one core cycle. The send time is steered from the PHY: the walker's
-  // earliest burst end for line k, less the host read's shortest
-  // send-to-burst time, give or take a few cycles. The two subchannels' data
-  // paths are taken to be equally deep, so bursts that end in one cycle leave
-  // the data paths, and make their detections, in one cycle. The test fails
-  // unless enough trials reach that cycle.
+  // the walker's next line and in a line of the paired subchannel (0 with 1,
+  // 2 with 3), and sends a latency-class host read of the second so that
+  // both bursts end close together at the PHY interface, the send time
+  // steered by the walker's earliest burst ends and the host read's shortest
+  // delay. The data path depth of each subchannel is not known, so the
+  // detection order is read from the error log: the capture takes the
+  // earlier detection, or the lower subchannel's when both are made in one
+  // cycle. Over the trials of one pair the capture must therefore be the
+  // lower subchannel's exactly when the higher one's burst ends at least T
+  // cycles after the lower one's, for one T. A trial whose bursts end T
+  // cycles apart, with a trial at T - 1 that captured the higher subchannel,
+  // had both detections in one cycle, and the test fails unless enough
+  // trials reach that case.
   class epm_test_scrub_host_cycle extends epm_errlog_test;
     localparam int INTERVAL = 600;
     localparam int MAX_TRIALS = 60;
@@ -550,6 +555,12 @@ package epm_tests_errlog_pkg;
     int             beats     [SUBCHANNELS];
     longint         cycle;
     longint         burst_end [burst_key_t];
+
+    // Subchannel pair, higher burst end less lower burst end, and whether
+    // the lower subchannel's detection was captured, per trial
+    int             trial_pair [$];
+    longint         trial_delta[$];
+    bit             trial_lower[$];
 
     function new(input epm_env env);
       super.new(env);
@@ -616,6 +627,51 @@ package epm_tests_errlog_pkg;
       ended = end_of(dline);
     endtask
 
+    // Capture fields of an ECC detection of a line by a host or scrub read
+    static function bit captured_is(input logic [31:0] info, input logic [31:0] row_col,
+                                    input epm_dline_t dline, input bit scrub);
+      epm_dram_addr_t dram;
+      dram = dline_dram(dline);
+      return info[3] == scrub && info[5:4] == dline_sc(dline) && info[6] == dram.rank &&
+          info[10:8] == dram.bg && info[13:12] == dram.bank && row_col[16:0] == dram.row &&
+          row_col[29:24] == dram.col;
+    endfunction
+
+    // Trials with both detections in one cycle, from the threshold of each
+    // subchannel pair. With report set, a capture order that no single
+    // threshold explains is an error.
+    function int same_cycle_trials(input bit report = 1'b0);
+      longint threshold;
+      bit     bracketed;
+      same_cycle_trials = 0;
+      for (int pair = 0; pair < SUBCHANNELS / 2; pair++) begin
+        threshold = longint'(INTERVAL);
+        foreach (trial_pair[index]) begin
+          if (trial_pair[index] == pair && trial_lower[index] && trial_delta[index] < threshold)
+            threshold = trial_delta[index];
+        end
+        bracketed = 1'b0;
+        foreach (trial_pair[index]) begin
+          if (trial_pair[index] != pair || trial_lower[index]) continue;
+          if (trial_delta[index] == threshold - 1) bracketed = 1'b1;
+          if (trial_delta[index] >= threshold && report) begin
+            epm_log::error($sformatf(
+                           "subchannels %0d and %0d: the higher one captured with its burst %0d cycles behind, the lower one captured from %0d",
+                           2 * pair, 2 * pair + 1, trial_delta[index], threshold));
+          end
+        end
+        if (report && threshold < longint'(INTERVAL)) begin
+          epm_log::info($sformatf(
+                        "subchannels %0d and %0d: the lower one is captured from %0d cycles between the burst ends%s",
+                        2 * pair, 2 * pair + 1, threshold, bracketed ? "" : ", not bracketed below"));
+        end
+        if (!bracketed) continue;
+        foreach (trial_pair[index]) begin
+          if (trial_pair[index] == pair && trial_delta[index] == threshold) same_cycle_trials++;
+        end
+      end
+    endfunction
+
     virtual task run();
       epm_host_req        req;
       epm_dline_t         scrub_line;
@@ -639,10 +695,12 @@ package epm_tests_errlog_pkg;
       int                 scrub_ce;
       int                 scrub_ue;
       int                 host;
-      int                 lower_sc;
-      bit                 expect_scrub;
+      int                 pair;
+      epm_dline_t         lower;
+      longint             delta;
       logic        [31:0] info;
-      int                 offsets       [$] = '{0, 1, -1, 0, 2, -2};
+      logic        [31:0] row_col;
+      int                 offsets       [$] = '{0, 1, -1, 2, -2, 3, -3, 4, -4};
       use_queues();
       host = mem(0);
       env.setup.refresh.enable = 1'b0;
@@ -721,70 +779,39 @@ package epm_tests_errlog_pkg;
         if (scrub_end - k * INTERVAL < walker_base) walker_base = scrub_end - k * INTERVAL;
 
         // Outcome of section 5.4: poison to the host (scoreboard), both
-        // detections counted, no write-back, and the first one captured
+        // detections counted, no write-back, and one of the two captured
         counter(REG_ERR_CE, ce);
         counter(REG_ERR_UE, ue);
         scrub_counts(scrub_ce, scrub_ue);
         env.apb.read(REG_FIRST_INFO, info);
-        lower_sc = dline_sc(scrub_line) < dline_sc(host_line) ? dline_sc(scrub_line) :
-            dline_sc(host_line);
-        expect_scrub = (scrub_end == host_end) ? dline_sc(scrub_line) < dline_sc(host_line) :
-            scrub_end < host_end;
+        env.apb.read(REG_FIRST_RC, row_col);
+        pair  = int'(dline_sc(scrub_line)) / 2;
+        lower = dline_sc(scrub_line) < dline_sc(host_line) ? scrub_line : host_line;
+        delta = dline_sc(scrub_line) < dline_sc(host_line) ? host_end - scrub_end :
+            scrub_end - host_end;
         epm_log::info($sformatf(
-                      "trial %0d: scrub burst sc %0d ends at %0d, host burst sc %0d at %0d (%0d), capture 0x%08h",
-                      k,
-                      dline_sc(
-                          scrub_line
-                      ),
-                      scrub_end,
-                      dline_sc(
-                          host_line
-                      ),
-                      host_end,
-                      host_end - scrub_end,
-                      info
-                      ));
+                      "trial %0d: scrub burst sc %0d ends at %0d, host burst sc %0d at %0d, capture 0x%08h",
+                      k, dline_sc(scrub_line), scrub_end, dline_sc(host_line), host_end, info));
         if (ue - base_ue != 2 || scrub_ue - base_scrub_ue != 1 || ce != base_ce ||
             scrub_ce != base_scrub_ce) begin
           epm_log::error($sformatf(
                          "trial %0d: UE +%0d, scrub UE +%0d, CE +%0d, expected +2, +1 and 0",
-                         k,
-                         ue - base_ue,
-                         scrub_ue - base_scrub_ue,
-                         ce - base_ce
-                         ));
+                         k, ue - base_ue, scrub_ue - base_scrub_ue, ce - base_ce));
         end
         if (stored(scrub_line) != planted) begin
           epm_log::error(
               $sformatf("trial %0d: uncorrectable %s was written back", k, dline_text(scrub_line)));
         end
-        if (!info[0] || info[2:1] != 2'd1 || info[FIRST_SCRUB] != expect_scrub ||
-            info[5:4] != (expect_scrub ? dline_sc(
-                scrub_line
-            ) : dline_sc(
-                host_line
-            ))) begin
+        if (!info[0] || info[2:1] != 2'd1 || !(captured_is(info, row_col, scrub_line, 1'b1) ||
+                                                captured_is(info, row_col, host_line, 1'b0))) begin
           epm_log::error($sformatf(
-                         "trial %0d: capture 0x%08h, expected the %s UE of subchannel %0d",
-                         k,
-                         info,
-                         expect_scrub ? "scrub" : "host",
-                         expect_scrub ? dline_sc(
-                             scrub_line
-                         ) : dline_sc(
-                             host_line
-                         )
-                         ));
+                         "trial %0d: capture 0x%08h 0x%08h is neither the scrub UE of %s nor the host UE of %s",
+                         k, info, row_col, dline_text(scrub_line), dline_text(host_line)));
         end
-        if (scrub_end == host_end) begin
-          hits++;
-          epm_log::info($sformatf(
-                        "trial %0d: both bursts ended in cycle %0d, capture kept subchannel %0d",
-                        k,
-                        scrub_end,
-                        lower_sc
-                        ));
-        end
+        trial_pair.push_back(pair);
+        trial_delta.push_back(delta);
+        trial_lower.push_back(info[5:4] == dline_sc(lower));
+        hits = same_cycle_trials();
 
         // Lines restored for the rest of the run
         plant(scrub_line, k % BURST_BEATS, DOUBLE_CHECK_BIT);
@@ -793,14 +820,11 @@ package epm_tests_errlog_pkg;
       end
 
       env.apb.write(REG_SCRUB_CTRL, 32'h0);
-      epm_log::info($sformatf("%0d trials, %0d with both bursts in one cycle", trials, hits));
+      hits = same_cycle_trials(1'b1);
+      epm_log::info($sformatf("%0d trials, %0d with both detections in one cycle", trials, hits));
       if (hits < HITS_WANTED) begin
-        epm_log::error($sformatf(
-                       "scrub and host bursts ended in one cycle in %0d of %0d trials, expected %0d",
-                       hits,
-                       trials,
-                       HITS_WANTED
-                       ));
+        epm_log::error($sformatf("detections in one cycle in %0d of %0d trials, expected %0d", hits,
+                                 trials, HITS_WANTED));
       end
       env.finish();
     endtask
