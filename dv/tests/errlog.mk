@@ -21,7 +21,8 @@ TOP_TESTS += switched_scrub_owned
 switched_scrub_owned_BUILD := switched
 switched_scrub_owned_ARGS  := +test=scrub_owned +verilator+seed+34 $(TOP_RUN)
 
-# Scrub read and host read of uncorrectable lines ending in one cycle
+# Scrub read and host read of uncorrectable lines on paired subchannels,
+# detected in one cycle
 TOP_TESTS += direct_scrub_host_cycle
 direct_scrub_host_cycle_BUILD := direct
 direct_scrub_host_cycle_ARGS  := +test=scrub_host_cycle +verilator+seed+48 $(TOP_RUN)
