@@ -46,11 +46,13 @@ package epm_scoreboard_pkg;
   // cycles of crossing into the pool (specification, section 10), one cycle
   // until it is counted and the two cycles by which the hint lags its inputs
   // (section 12.3), 10.4 in all, with one more for placing a time in a core
-  // cycle. The specification gives no latency for a credit return, so the
-  // bounds assume that one reaches the host within HINT_OUT_CYCLES plus one
-  // host cycle for every credit of the port that may queue ahead of it.
+  // cycle. A credit is seen by the host at most HINT_OUT_CYCLES after its
+  // grant, plus one host cycle for every credit of the port that may queue
+  // ahead of it: three cycles to its push, 3.6 of crossing and one host
+  // cycle to the sampling edge (section 10), 8.8 in all, rounded up, with
+  // one more likewise.
   localparam int HINT_IN_CYCLES  = 12;
-  localparam int HINT_OUT_CYCLES = 24;
+  localparam int HINT_OUT_CYCLES = 10;
   localparam int HINT_LAG_CYCLES = 128;
   localparam int HINT_RING       = 16384;
   localparam int LINE_TOKENS     = 256;

@@ -665,6 +665,14 @@ package epm_tests_errlog_pkg;
                         "subchannels %0d and %0d: the lower one is captured from %0d cycles between the burst ends%s",
                         2 * pair, 2 * pair + 1, threshold, bracketed ? "" : ", not bracketed below"));
         end
+
+        // The data paths are equally deep (section 5.2), so bursts that end
+        // in one cycle make their detections in one cycle
+        if (report && bracketed && threshold != 0) begin
+          epm_log::error($sformatf(
+                         "subchannels %0d and %0d: detections in one cycle for bursts %0d cycles apart, expected 0",
+                         2 * pair, 2 * pair + 1, threshold));
+        end
         if (!bracketed) continue;
         foreach (trial_pair[index]) begin
           if (trial_pair[index] == pair && trial_delta[index] == threshold) same_cycle_trials++;
