@@ -167,10 +167,12 @@ package epm_tests_errlog_pkg;
   // in either order. The last trials plant a correctable fault instead.
   class epm_test_scrub_collide extends epm_errlog_test;
     localparam int TRIALS = 7;
-    // Core cycles of the firmware wait, and the limits on the RDs after it
+    // Core cycles of the firmware wait, and the limits on the RDs after it.
+    // Zero writes queued before the wait are aged when it ends and may issue
+    // between the RDs of the line.
     localparam int HOLD = 1200;
-    localparam int FIRST_RD_LIMIT = 80;
-    localparam int NEXT_RD_LIMIT = 24;
+    localparam int FIRST_RD_LIMIT = 200;
+    localparam int NEXT_RD_LIMIT = 200;
     // Cycles from a request's arrival until it is surely queued
     localparam int QUEUE_DELAY = 100;
     // Cycles allowed from a push until no new command starts on the subchannel

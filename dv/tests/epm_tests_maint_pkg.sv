@@ -1050,6 +1050,8 @@ package epm_tests_maint_pkg;
     // the same subchannel can add (bus turnaround and tWTR)
     localparam int JITTER = 16;
     localparam int COUNTED = 20;
+    // Past the reset write age cap of 1,024 cycles
+    localparam int WRITES_DRAINED = 1500;
 
     function new(input epm_env env);
       super.new(env);
@@ -1136,6 +1138,10 @@ package epm_tests_maint_pkg;
       end
       clear_regions(mem(0), '{0});
       wait_all();
+
+      // Zero writes of region 0 still queued have passed the write age cap
+      // and issued before the walker starts
+      env.wait_cycles(WRITES_DRAINED);
       start_watch();
       env.apb.write(REG_SCRUB_RATE, 32'd1024);
 
