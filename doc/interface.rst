@@ -1093,33 +1093,87 @@ separately, and at most one of each issues in a core cycle.
    2     Latency-class reads
    3     Refresh that is not urgent
    4     Aged reads and aged writes, taking turns when both are ready
-   5     Writes while the write drain runs
+   5     Writes while the bus is in write mode
    6     Reads
    7     Writes
    8     Precharges of the page timer
    ====  =================================================================
 
-Rank 3 holds for row commands only. A requested refresh holds back every
+Rank 3 holds for row commands only. Column commands are further limited by the
+bus direction described below, so a RD issues only in read mode and a WR only in
+write mode, whatever their ranks. A requested refresh holds back every
 bandwidth-class ACT and every write to its banks, and a same-bank refresh also
 holds back the bandwidth-class reads of its bank index.
 
-The write drain is controlled by the count of queued writes of the subchannel,
-which covers host writes whose completion has been made, zero writes and scrub
-write-backs, until their WR issues. The drain starts two core cycles after the
-write that brings the count to ``WR_HIGH`` enters its queue, and stops two core
-cycles after the WR that brings the count to ``WR_LOW`` or below issues. It also runs while a Release or Reassign drains
-(section 6). While it runs, a RD of a bandwidth-class read that is not aged issues
-only in a cycle in which no queued write offers a WR that its bank allows, and
-every write that is not held by an older access to its line counts as aged for
-the claim on its bank described below. ``WR_LOW`` must be below ``WR_HIGH``, and
-a ``WR_HIGH`` above 32 never starts a drain.
+The data bus of each subchannel is in read mode or write mode, and is in read
+mode after a core reset. ACT and PRE issue in either mode. The mode is decided
+in each core cycle from the terms below, which describe the queues one core cycle
+earlier.
+
+.. table:: Terms of the bus direction
+
+   ==============  ==============================================================
+   Term            Meaning
+   ==============  ==============================================================
+   Free write      A queued write that is not held by an older access to its
+                   line (section 4)
+   ``F``           The number of free writes of the subchannel, which covers
+                   host writes whose completion has been made, zero writes and
+                   scrub write-backs
+   Urgent write    An aged free write, or any free write while a Release or
+                   Reassign drains (section 6)
+   Urgent read     A latency-class read, or an aged read
+   Batch           Done once 4 column commands of the mode's kind have issued
+                   since the mode was entered, or 16 core cycles have passed
+                   since then, whichever comes first
+   ==============  ==============================================================
+
+The mode changes as the table below gives. A refresh, a firmware command or a
+page-timer precharge never changes it.
+
+.. table:: Mode changes
+
+   ==================  ===========================================================
+   Change              Takes place when
+   ==================  ===========================================================
+   Read to write       ``F`` is above 0, and either no urgent read is queued and
+                       ``F`` has reached ``WR_HIGH`` or no read is queued, or an
+                       urgent write is queued and either no urgent read is queued
+                       or the read batch is done
+   Write to read       ``F`` is 0, or no urgent write is queued and either a read
+                       is queued with ``F`` at ``WR_LOW`` or below or a
+                       latency-class read is queued, or an urgent read is queued
+                       and the write batch is done
+   ==================  ===========================================================
+
+A request that enters its queue in core cycle c is seen by the mode decision of
+cycle c + 2, and the new mode governs the column commands from cycle c + 3 on.
+The same delay applies to a request that leaves its queue. So in read mode no
+WR issues while a read is queued, and a write held by a hazard never keeps the
+bus in write mode, because it does not count in ``F``. ``WR_LOW`` must be below
+``WR_HIGH``, and a ``WR_HIGH`` above 32 never enters write mode by the count.
+While the bus is in write mode, every free write counts as aged for the claim on
+its bank described below.
+
+The batch rule gives each direction a bounded share. A latency-class read that
+enters its queue in write mode finds the bus in read mode within ``T_DIR`` core
+cycles, where
+
+  ``T_DIR = ceil((CWL + 8 + tWTR_L) / 4) + 20``
+
+is 38 cycles at the reset timings and covers one write batch, the delay of the
+decision and the write-to-read turnaround. When no urgent write is queued the
+change is decided at once, and only the delay and the turnaround remain. An
+aged write, or a write of a Release drain, likewise gets one write batch within
+``T_DIR`` core cycles while a latency-class read stream keeps the subchannel
+busy, so neither direction starves the other.
 
 A read is aged once ``RD_AGE_CAP`` core cycles have passed since it entered its
 queue, and a write once ``WR_AGE_CAP`` cycles have passed. A cap of 0 makes
 every request aged when it enters. An aged request that misses the open row of
 its bank claims the bank from the next core cycle on, until no aged request
 misses the row. Column commands to a claimed bank stop for bandwidth-class reads
-that are not aged and, while no drain runs, for writes that are not aged. A
+that are not aged and, in read mode, for writes that are not aged. A
 bandwidth-class request that becomes aged while its bank is claimed, and hits the
 open row at that time, issues no column command to the bank and does not activate
 that row again until the claim ends or another row of the bank opens, even if it
@@ -1128,34 +1182,31 @@ by a claim of an aged request. The claiming request precharges the row once no
 latency-class read, and no other aged request that may still issue to the bank,
 hits it. A write held by an older access to its line never holds the row.
 
-While an aged write that is not held by an older access to its line hits the open
-row of its bank, no bandwidth-class read of the subchannel that is not aged issues
-its RD. Without this hold a steady stream of reads would renew tRTW ahead of the
-write for as long as it lasts.
-
 Among the aged requests of one queue whose next command the bank and its timings
 allow, the one that entered the queue first goes first. While the age caps are not
-changed, this is also the one that became aged first. When the read queue and the write queue both offer an aged request whose
-next command the bank and its timings allow, a RD and a WR take turns, and an ACT
-or PRE for an aged read and one for an aged write take turns separately. Only
+changed, this is also the one that became aged first. When the read queue and
+the write queue both offer an ACT or PRE for an aged request that the bank and its
+timings allow, the two take turns. Their RD and WR follow the bus direction. Only
 latency-class reads, refresh, firmware commands, aged requests of its own queue
-that entered it earlier, and aged requests of the other queue in turn go ahead of
-an aged request.
+that entered it earlier, aged requests of the other queue in turn, and a batch of
+the other direction go ahead of an aged request.
 
-An aged request is served within a bound when, while it waits, no latency-class
-read to its DRAM rank is queued, no write drain runs, refresh is not enabled, the
-firmware queue is empty, and every other aged request of its subchannel is of its
-own kind (all reads or all writes). Its RD or WR then issues at most
-``(A + 1) * T_AGE`` core cycles after it became aged, where
+An aged request is served within a bound when, while it waits, no
+latency-class read of its subchannel is queued, no Release or Reassign drains,
+refresh is not enabled and the firmware queue is empty. Aged requests of both
+kinds may wait at the same time. Its RD or WR then issues at most
+``(A + 1) * (T_AGE + T_DIR)`` core cycles after it became aged, where
 
   ``T_AGE = ceil((max(tRAS, tRTP, CWL + 8 + tWR) + tRP + tRCD + tFAW) / 4) + 24``
 
 is 81 cycles at the reset timings, and ``A`` is the number of requests of the
-subchannel that became aged before it or in the same cycle and were still queued
-at that time. Several requests become aged in one cycle when an age cap is
-lowered, and each of them counts the others in its ``A``. When it is the only
-aged request, ``A`` is 0 and the bound is ``T_AGE``. No bound is given for other
-cases.
+subchannel, reads and writes, that became aged before it or in the same cycle
+and were still queued at that time. At the reset timings one term
+``T_AGE + T_DIR`` is 119 cycles. Several requests become aged in one cycle when
+an age cap is lowered, and each of them counts the others in its ``A``. When it
+is the only aged request, ``A`` is 0. The same bound holds for an aged write
+while latency-class reads to other banks of its subchannel are queued. No bound
+is given for other cases.
 
 A row is closed in one of three ways:
 
