@@ -89,7 +89,8 @@ DV_BIND := dv/cover/epm_cover_host.sv dv/cover/epm_cover_core.sv dv/cover/epm_co
            formal/tracker/epm_tracker_part_props.sv formal/tracker/epm_tracker_part_bind.sv \
            formal/age_matrix/epm_age_matrix_props.sv formal/age_matrix/epm_age_matrix_bind.sv \
            formal/refresh/epm_refresh_props.sv formal/refresh/epm_refresh_bind.sv \
-           formal/sched_queue/epm_sched_queue_props.sv formal/sched_queue/epm_sched_queue_bind.sv
+           formal/sched_queue/epm_sched_queue_props.sv formal/sched_queue/epm_sched_queue_bind.sv \
+           formal/sched_dir/epm_sched_dir_props.sv formal/sched_dir/epm_sched_dir_bind.sv
 direct_SRCS   += $(DV_BIND)
 switched_SRCS += $(DV_BIND)
 

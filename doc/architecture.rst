@@ -298,10 +298,27 @@ an open-row hit bit, set from the allocate lookup and again when the ready vecto
 first shows an ACT to its bank.
 
 Reads go first-ready first-come, with latency-class reads ahead of every other
-request and reads past their age cap ahead of row hits. Writes drain between two
-watermarks, go when no read is ready, and are forced past their own age cap or
-while a release drains. Rows close on an adaptive timer or by auto-precharge when
-no queued entry hits the row.
+request and reads past their age cap ahead of row hits. Rows close on an adaptive
+timer or by auto-precharge when no queued entry hits the row.
+
+Each subchannel bus has one direction at a time, held in a small mode unit
+(``epm_sched_dir``). In read mode only RDs issue and in write mode only WRs, while
+ACTs and PREs of both kinds go in either mode, so a turnaround is paid once per
+batch and never between single commands. The unit reads five summaries folded
+from the queue entries a cycle earlier: the count of writes not held by a hazard,
+whether one of them is aged, and whether any read, a latency-class read or an aged
+read is queued. The Release drain input and the watermarks are registered first.
+The mode changes on the rules of the specification, and a batch (four column
+commands or 16 cycles) bounds the time that a waiting latency-class or aged
+request of the other direction can be kept. Writes held by a hazard are left out
+of the count, so writes that wait for reads of their lines never hold the bus.
+
+The mode takes the place of several separate holds of the earlier design (a write
+hold around latency-class ACTs, a hold ahead of a latency-class read waiting out a
+REFsb, and a read hold behind an aged write hit). Each of them covered one case of
+the same fault, a steady stream of one direction renewing tWTR or tRTW ahead of a
+waiting request of the other, and they did not cover an aged read beside
+non-aged writes to other bank groups.
 
 The page timer offers the PRE of one expired bank a cycle, picked by bank number.
 The expiry in the ready vector trails a command to the bank by four cycles, so the
@@ -324,12 +341,12 @@ claim's own rank still goes, so two claims on one bank never hold each other off
    Latency     a latency-class read                             every hit but a latency-class read
    Aged        a read past ``RD_AGE_CAP``, a write past         bandwidth-class reads not past their
                ``WR_AGE_CAP``, or any write not blocked by a    age cap, and writes not past theirs
-               hazard while writes drain                        while no drain runs
+               hazard in write mode                             in read mode
    ==========  ===============================================  =======================================
 
 A miss may precharge a row kept by queued hits only when it outranks all of them,
-so an aged or draining miss never closes a row that a latency-class read has just
-opened.
+so an aged miss, or a write miss in write mode, never closes a row that a
+latency-class read has just opened.
 
 A first-stage row pick is masked out of the next pick, so that it cannot be
 offered twice. A latency-class pick is exempt and is offered again at once when it
@@ -338,21 +355,6 @@ compete. A pick of an aged entry is exempt too. Masked, it would be offered only
 every other cycle, and a RD stream at tCCD_S takes the slots that an ACT needs in
 exactly those cycles. A second ACT or PRE of a pick that did issue fails against
 the history.
-
-Writes stop on a rank from the ACT of a latency-class read until its RD issues,
-while a latency-class read hits an open row of the rank, and from one
-write-to-read turnaround before tRFCsb plus tRCD end for a latency-class read
-waiting behind a REFsb. A write ahead of the read would otherwise hold it back by
-the turnaround (CWL + 8 + tWTR_L, 17.5 cycles at the reset timings). The hold
-starts at the ACT because the entry's hit bit shows five cycles after it. A write
-past its age cap is not held, so a steady latency-class stream cannot starve the
-writes of a rank.
-
-An aged write that hits its open row, and is not blocked by a hazard, holds reads
-in the same way. It stops the bandwidth-class reads of the subchannel that are not
-past their age cap, so that a RD stream cannot renew tRTW ahead of it. The vector
-is folded from the write entries a cycle after they change. Aged reads and
-latency-class reads are not held.
 
 The refresh engine earns credit per rank and issues same-bank refreshes one bank
 index at a time, choosing an index where no latency-class read waits. While a

@@ -1213,7 +1213,8 @@ A row is closed in one of three ways:
 * A RD or WR carries auto-precharge unless its row is kept open as described
   below.
 * A queued request that misses the open row precharges it once it outranks
-  every queued request that hits the row.
+  every queued request that hits the row. A queued write counts as hitting the
+  row only while the bus is in write mode.
 * The page timer precharges a row that no queued request hits once the bank has
   taken no ACT, RD or WR for more than the bank's timeout ``T``.
 

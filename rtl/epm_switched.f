@@ -30,6 +30,7 @@ rtl/tracker/epm_tracker.sv
 rtl/sched/epm_sched_pkg.sv
 rtl/sched/epm_sched_queue.sv
 rtl/sched/epm_sched_special.sv
+rtl/sched/epm_sched_dir.sv
 rtl/sched/epm_sched_issue.sv
 rtl/sched/epm_sched.sv
 rtl/sched/epm_bank_state.sv

@@ -18,10 +18,10 @@ bind epm_core epm_cover_core #(
     .i_ref_done       (ref_done),
     .i_lat_wait       (lat_wait),
     .i_drain          ({
-        g_sc[3].u_sched.drain_r,
-        g_sc[2].u_sched.drain_r,
-        g_sc[1].u_sched.drain_r,
-        g_sc[0].u_sched.drain_r
+        g_sc[3].u_sched.write_mode,
+        g_sc[2].u_sched.write_mode,
+        g_sc[1].u_sched.write_mode,
+        g_sc[0].u_sched.write_mode
     }),
     .i_owed_max       ({
         (g_sc[3].u_refresh.owed_r[0] == refresh_cfg.postpone_max) ||
@@ -47,10 +47,10 @@ bind epm_core epm_cover_core #(
         {g_sc[0].u_refresh.done_r[1], g_sc[0].u_refresh.done_r[0]}
     }),
     .i_wr_count       ({
-        g_sc[3].u_sched.wr_count_r,
-        g_sc[2].u_sched.wr_count_r,
-        g_sc[1].u_sched.wr_count_r,
-        g_sc[0].u_sched.wr_count_r
+        g_sc[3].u_sched.wr_free_count_r,
+        g_sc[2].u_sched.wr_free_count_r,
+        g_sc[1].u_sched.wr_free_count_r,
+        g_sc[0].u_sched.wr_free_count_r
     }),
     .i_wr_high        (sched_cfg.wr_high),
     .i_temp_hot       (temp_hot),

@@ -29,7 +29,6 @@ module fv_epm_sched_queue
     input logic                                pause,
     input logic                                col_may_issue,
     input logic                                drain,
-    input logic             [       RANKS-1:0] hold_rank,
     input logic             [       BANKS-1:0] keep
 );
 
@@ -67,7 +66,6 @@ module fv_epm_sched_queue
       .i_pause        (pause),
       .i_col_may_issue(col_may_issue),
       .i_drain        (drain),
-      .i_hold_rank    (hold_rank),
       .i_keep         (keep),
       .o_valid        (valid),
       .o_hit          (hit),

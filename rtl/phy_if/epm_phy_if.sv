@@ -94,6 +94,28 @@ module epm_phy_if
   end
 
   // ==========================================================================
+  // Command register
+  // ==========================================================================
+
+  // The scheduler's picks are registered before the slot packing, so the
+  // final pick ends at a flop. Every later step of this unit times from the
+  // registered command, which shifts the DRAM stream by one cycle as a whole.
+  /* verilator lint_off UNUSEDSIGNAL */
+  epm_sched_cmd_t col_cmd_r;
+  epm_sched_cmd_t row_cmd_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      col_cmd_r <= '0;
+      row_cmd_r <= '0;
+    end else begin
+      col_cmd_r <= i_col_cmd;
+      row_cmd_r <= i_row_cmd;
+    end
+  end
+
+  // ==========================================================================
   // Command slots
   // ==========================================================================
 
@@ -102,11 +124,11 @@ module epm_phy_if
 
   always_comb begin
     phy_cmd_nxt = '0;
-    if (i_row_cmd.valid) begin
-      phy_cmd_nxt[i_row_cmd.slot] = i_row_cmd.cmd;
+    if (row_cmd_r.valid) begin
+      phy_cmd_nxt[row_cmd_r.slot] = row_cmd_r.cmd;
     end
-    if (i_col_cmd.valid) begin
-      phy_cmd_nxt[i_col_cmd.slot] = i_col_cmd.cmd;
+    if (col_cmd_r.valid) begin
+      phy_cmd_nxt[col_cmd_r.slot] = col_cmd_r.cmd;
     end
   end
 
@@ -134,24 +156,24 @@ module epm_phy_if
   rd_slot_t              rd_new;
   rd_name_t              name_new;
 
-  assign wr_issue = i_col_cmd.valid && (i_col_cmd.cmd.cmd == CMD_WR);
-  assign rd_issue = i_col_cmd.valid && (i_col_cmd.cmd.cmd == CMD_RD);
-  assign wr_lead = LEAD_W'(i_timing.wr_lat) + LEAD_W'(i_col_cmd.slot);
-  assign rd_lead = LEAD_W'(i_timing.rd_lat) + LEAD_W'(i_col_cmd.slot);
+  assign wr_issue = col_cmd_r.valid && (col_cmd_r.cmd.cmd == CMD_WR);
+  assign rd_issue = col_cmd_r.valid && (col_cmd_r.cmd.cmd == CMD_RD);
+  assign wr_lead = LEAD_W'(i_timing.wr_lat) + LEAD_W'(col_cmd_r.slot);
+  assign rd_lead = LEAD_W'(i_timing.rd_lat) + LEAD_W'(col_cmd_r.slot);
 
-  assign wr_new.index = i_col_cmd.index;
+  assign wr_new.index = col_cmd_r.index;
   assign wr_new.stamp = cycle_r + STAMP_W'(wr_lead[LEAD_W-1:PAIR_W]) - STAMP_W'(FETCH_AHEAD - 1);
   assign wr_new.pair = wr_lead[PAIR_W-1:0];
 
   assign rd_new.stamp = cycle_r + STAMP_W'(rd_lead[LEAD_W-1:PAIR_W]);
   assign rd_new.pair = rd_lead[PAIR_W-1:0];
 
-  assign name_new.index = i_col_cmd.index;
-  assign name_new.dram.rank = i_col_cmd.cmd.rank;
-  assign name_new.dram.bg = i_col_cmd.cmd.bg;
-  assign name_new.dram.bank = i_col_cmd.cmd.bank;
-  assign name_new.dram.row = i_col_cmd.cmd.row;
-  assign name_new.dram.col = i_col_cmd.cmd.col;
+  assign name_new.index = col_cmd_r.index;
+  assign name_new.dram.rank = col_cmd_r.cmd.rank;
+  assign name_new.dram.bg = col_cmd_r.cmd.bg;
+  assign name_new.dram.bank = col_cmd_r.cmd.bank;
+  assign name_new.dram.row = col_cmd_r.cmd.row;
+  assign name_new.dram.col = col_cmd_r.cmd.col;
 
   // ==========================================================================
   // Write data fetch
@@ -485,32 +507,32 @@ module epm_phy_if
   logic [SLOTS-1:0] col_slots;
   logic [SLOTS-1:0] row_slots;
 
-  assign col_slots = !i_col_cmd.valid ? '0 : (epm_cmd_two_slot(
-      i_col_cmd.cmd.cmd
-  ) ? 4'b0011 : 4'b0001) << i_col_cmd.slot;
-  assign row_slots = !i_row_cmd.valid ? '0 : (epm_cmd_two_slot(
-      i_row_cmd.cmd.cmd
-  ) ? 4'b0011 : 4'b0001) << i_row_cmd.slot;
+  assign col_slots = !col_cmd_r.valid ? '0 : (epm_cmd_two_slot(
+      col_cmd_r.cmd.cmd
+  ) ? 4'b0011 : 4'b0001) << col_cmd_r.slot;
+  assign row_slots = !row_cmd_r.valid ? '0 : (epm_cmd_two_slot(
+      row_cmd_r.cmd.cmd
+  ) ? 4'b0011 : 4'b0001) << row_cmd_r.slot;
 
   a_slot_collision :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (col_slots & row_slots) == '0)
   else $error("epm_phy_if: column and row commands share a slot");
 
   a_col_two_slot_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_col_cmd.valid && epm_cmd_two_slot(
-      i_col_cmd.cmd.cmd
-  ) |-> i_col_cmd.slot != 2'd3)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) col_cmd_r.valid && epm_cmd_two_slot(
+      col_cmd_r.cmd.cmd
+  ) |-> col_cmd_r.slot != 2'd3)
   else $error("epm_phy_if: two-slot column command in slot 3");
 
   a_row_two_slot_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_row_cmd.valid && epm_cmd_two_slot(
-      i_row_cmd.cmd.cmd
-  ) |-> i_row_cmd.slot != 2'd3)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) row_cmd_r.valid && epm_cmd_two_slot(
+      row_cmd_r.cmd.cmd
+  ) |-> row_cmd_r.slot != 2'd3)
   else $error("epm_phy_if: two-slot row command in slot 3");
 
   a_row_not_column :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_row_cmd.valid |-> !(i_row_cmd.cmd.cmd inside {CMD_RD, CMD_WR}))
+      row_cmd_r.valid |-> !(row_cmd_r.cmd.cmd inside {CMD_RD, CMD_WR}))
   else $error("epm_phy_if: RD or WR on the row command port");
 
   a_wr_lead_min :

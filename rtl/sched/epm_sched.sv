@@ -38,9 +38,6 @@ module epm_sched
   localparam int COUNT_W = ENTRY_W + 1;
   localparam int AGE_W = 12;
 
-  // Cycles from an ACT until its hit shows in the pending-hit vectors
-  localparam int LAT_ACT_CYCLES = 5;
-
   // ---- Time ----
   logic [AGE_W-1:0] now_r;
 
@@ -49,6 +46,24 @@ module epm_sched
       now_r <= '0;
     end else begin
       now_r <= now_r + 1'b1;
+    end
+  end
+
+  // ---- Policy inputs ----
+  // The page settings of the bundle are read by the timing tracker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  epm_sched_cfg_t cfg_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           release_drain_r;
+  logic           drain;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cfg_r           <= '0;
+      release_drain_r <= 1'b0;
+    end else begin
+      cfg_r           <= i_cfg;
+      release_drain_r <= i_drain_writes;
     end
   end
 
@@ -92,15 +107,8 @@ module epm_sched
   logic          [         BANKS-1:0]                page_keep;
   logic          [         BANKS-1:0]                aged_hit_r;
   logic          [         BANKS-1:0]                lat_hit_r;
-  logic          [         RANKS-1:0]                lat_rank_r;
-  logic                                              lat_act;
-  logic                                              lat_act_rank;
-  logic          [LAT_ACT_CYCLES-1:0][    RANKS-1:0] lat_act_r;
-  logic          [         RANKS-1:0]                write_hold;
-  logic          [         RANKS-1:0]                refresh_hold;
   logic          [         BANKS-1:0]                lat_claim_r;
   logic          [         BANKS-1:0]                aged_claim_r;
-  logic                                              drain;
   logic                                              col_last;
   logic                                              act_seen;
   logic          [     BANK_ID_W-1:0]                act_bank;
@@ -149,10 +157,6 @@ module epm_sched
   assign alloc_view = view[alloc_bank];
   assign alloc_hit  = i_bank[alloc_bank].open && (i_bank[alloc_bank].row == i_alloc.dram.row);
 
-  // ---- Turnaround hold vectors ----
-  logic             aged_write_r;
-  logic [RANKS-1:0] read_hold;
-
   epm_sched_queue #(
       .IS_WRITE(1'b0),
       .OWN_ROW (2)
@@ -160,7 +164,7 @@ module epm_sched
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_now          (now_r),
-      .i_age_cap      (i_cfg.rd_age_cap),
+      .i_age_cap      (cfg_r.rd_age_cap),
       .i_alloc        (i_alloc),
       .i_issue        (o_col_issue),
       .i_blocked      ('0),
@@ -178,7 +182,6 @@ module epm_sched
       .i_pause        (i_fw_pause),
       .i_col_may_issue(!col_last),
       .i_drain        (1'b0),
-      .i_hold_rank    (read_hold),
       .i_keep         (page_keep),
       .o_valid        (rd_valid),
       .o_hit          (rd_hit),
@@ -197,7 +200,7 @@ module epm_sched
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_now          (now_r),
-      .i_age_cap      (i_cfg.wr_age_cap),
+      .i_age_cap      (cfg_r.wr_age_cap),
       .i_alloc        (i_alloc),
       .i_issue        (o_col_issue),
       .i_blocked      (i_wr_blocked),
@@ -215,7 +218,6 @@ module epm_sched
       .i_pause        (i_fw_pause),
       .i_col_may_issue(!col_last),
       .i_drain        (drain),
-      .i_hold_rank    (write_hold),
       .i_keep         (page_keep),
       .o_valid        (wr_valid),
       .o_hit          (wr_hit),
@@ -230,44 +232,39 @@ module epm_sched
   // ---- Pending row hits and misses ----
   // A bank with a queued hit keeps its row against conflicts and the page
   // timer, and against misses of a lower rank. The vectors trail the
-  // entries by a cycle.
+  // entries by a cycle. Write hits keep their rows in write mode only,
+  // because in read mode they cannot issue and would hold a read's bank
+  // for as long as reads are queued.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bank_hit_r  <= '0;
       bank_miss_r <= '0;
       aged_hit_r  <= '0;
       lat_hit_r   <= '0;
-      lat_rank_r  <= '0;
     end else begin
       logic [BANKS-1:0] any;
       logic [BANKS-1:0] miss_any;
       logic [BANKS-1:0] aged_any;
       logic [BANKS-1:0] lat_any;
-      logic [RANKS-1:0] rank_any;
       any      = '0;
       miss_any = '0;
       aged_any = '0;
       lat_any  = '0;
-      rank_any = '0;
       for (int e = 0; e < N; e++) begin
         any = any | ((rd_valid[e] && rd_hit[e]) ? (BANKS'(1) << rd_bank_id[e]) : '0);
-        any = any | ((wr_valid[e] && wr_hit[e]) ? (BANKS'(1) << wr_bank_id[e]) : '0);
+        any = any | ((wr_valid[e] && wr_hit[e] && drain) ? (BANKS'(1) << wr_bank_id[e]) : '0);
         miss_any = miss_any | ((rd_valid[e] && !rd_hit[e]) ? (BANKS'(1) << rd_bank_id[e]) : '0);
         miss_any = miss_any | ((wr_valid[e] && !wr_hit[e]) ? (BANKS'(1) << wr_bank_id[e]) : '0);
         if (rd_valid[e] && rd_hit[e] && (rd_lat[e] || rd_first[e])) aged_any[rd_bank_id[e]] = 1'b1;
         if (wr_valid[e] && wr_hit[e] && wr_first[e] && !i_wr_blocked[e]) begin
           aged_any[wr_bank_id[e]] = 1'b1;
         end
-        if (rd_valid[e] && rd_hit[e] && rd_lat[e]) begin
-          lat_any[rd_bank_id[e]] = 1'b1;
-          rank_any[rd_bank_id[e][BANK_ID_W-1]] = 1'b1;
-        end
+        if (rd_valid[e] && rd_hit[e] && rd_lat[e]) lat_any[rd_bank_id[e]] = 1'b1;
       end
       bank_hit_r  <= any;
       bank_miss_r <= miss_any;
       aged_hit_r  <= aged_any;
       lat_hit_r   <= lat_any;
-      lat_rank_r  <= rank_any;
     end
   end
 
@@ -276,78 +273,6 @@ module epm_sched
   // above PAGE_MIN and no queued request misses the row.
   for (genvar b = 0; b < BANKS; b++) begin : g_keep
     assign page_keep[b] = i_bank[b].page_keep && !bank_miss_r[b];
-  end
-
-  // ---- Write hold ----
-  // Writes stop on a rank from the ACT of a latency-class read until its
-  // hit shows, and then while the hit waits.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lat_act_r <= '0;
-    end else begin
-      lat_act_r <= {lat_act_r[LAT_ACT_CYCLES-2:0], lat_act ? (RANKS'(1) << lat_act_rank) : '0};
-    end
-  end
-
-  // A latency-class read that waits out a REFsb of its index takes its ACT
-  // when tRFCsb ends. Writes stop one write-to-read turnaround ahead of that.
-  logic [ REM_W-1:0] turn_r;
-  logic [ REM_W-1:0] ref_busy_load_r;
-  logic [ REM_W-1:0] ref_busy_r      [RANKS];
-  logic [BANK_W-1:0] ref_index_r     [RANKS];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      turn_r          <= '0;
-      ref_busy_load_r <= '0;
-    end else begin
-      turn_r <= REM_W'(i_timing.cwl) + REM_W'(BURST_CLOCKS) + REM_W'(i_timing.t_wtr_l);
-      ref_busy_load_r <= REM_W'(i_timing.t_rfcsb) + REM_W'(i_timing.t_rcd);
-    end
-  end
-
-  for (genvar r = 0; r < RANKS; r++) begin : g_refresh_hold
-    assign refresh_hold[r] = (ref_busy_r[r] != '0) && (ref_busy_r[r] <= turn_r) &&
-        o_lat_wait[{1'(r), ref_index_r[r]}];
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        ref_busy_r[r]  <= '0;
-        ref_index_r[r] <= '0;
-      end else if (o_row_cmd.valid && (o_row_cmd.cmd.cmd == CMD_REFSB) &&
-                   (o_row_cmd.cmd.rank == 1'(r))) begin
-        ref_busy_r[r]  <= ref_busy_load_r;
-        ref_index_r[r] <= o_row_cmd.cmd.bank;
-      end else begin
-        ref_busy_r[r] <= epm_rem_decay(ref_busy_r[r]);
-      end
-    end
-  end
-
-  // ---- Turnaround hold ----
-  // An aged write that hits its open row holds back the bandwidth-class reads
-  // of the subchannel that are not aged. A RD stream at tCCD_S would otherwise
-  // renew tRTW ahead of the write as long as it lasts.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      aged_write_r <= 1'b0;
-    end else begin
-      logic write_any;
-      write_any = 1'b0;
-      for (int e = 0; e < N; e++) begin
-        if (wr_valid[e] && wr_hit[e] && wr_aged[e] && wr_first[e] && !i_wr_blocked[e]) begin
-          write_any = 1'b1;
-        end
-      end
-      aged_write_r <= write_any;
-    end
-  end
-
-  assign read_hold = {RANKS{aged_write_r}};
-
-  always_comb begin
-    write_hold = lat_rank_r | refresh_hold;
-    for (int i = 0; i < LAT_ACT_CYCLES; i++) write_hold = write_hold | lat_act_r[i];
   end
 
   // ---- Bank claims ----
@@ -402,27 +327,59 @@ module epm_sched
     end
   end
 
-  // ---- Write drain ----
-  logic [COUNT_W-1:0] wr_count_r;
-  logic               drain_r;
-  logic               wr_alloc;
-  logic               wr_issue;
-
-  assign wr_alloc = i_alloc.valid && i_alloc.is_write;
-  assign wr_issue = o_col_issue.valid && o_col_issue.is_write;
+  // ---- Queue summaries ----
+  // Writes held by a hazard wait for a read or an older write of their line,
+  // so they neither count toward the watermarks nor keep the bus in write mode.
+  logic [COUNT_W-1:0] wr_free_count_r;
+  logic               wr_aged_r;
+  logic               rd_any_r;
+  logic               rd_lat_r;
+  logic               rd_aged_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wr_count_r <= '0;
-      drain_r    <= 1'b0;
+      wr_free_count_r <= '0;
+      wr_aged_r       <= 1'b0;
+      rd_any_r        <= 1'b0;
+      rd_lat_r        <= 1'b0;
+      rd_aged_r       <= 1'b0;
     end else begin
-      wr_count_r <= wr_count_r + COUNT_W'(wr_alloc) - COUNT_W'(wr_issue);
-      if (COUNT_W'(wr_count_r) >= COUNT_W'(i_cfg.wr_high)) drain_r <= 1'b1;
-      else if (COUNT_W'(wr_count_r) <= COUNT_W'(i_cfg.wr_low)) drain_r <= 1'b0;
+      wr_free_count_r <= COUNT_W'($countones(wr_valid & ~i_wr_blocked));
+      wr_aged_r       <= (wr_valid & wr_aged & ~i_wr_blocked) != '0;
+      rd_any_r        <= rd_valid != '0;
+      rd_lat_r        <= (rd_valid & rd_lat) != '0;
+      rd_aged_r       <= (rd_valid & rd_aged) != '0;
     end
   end
 
-  assign drain = drain_r || i_drain_writes;
+  // ---- Bus direction ----
+  logic wr_issue;
+  logic rd_issue;
+  logic write_mode;
+
+  assign wr_issue = o_col_issue.valid && o_col_issue.is_write;
+  assign rd_issue = o_col_issue.valid && !o_col_issue.is_write;
+
+  epm_sched_dir #(
+      .COUNT_W(COUNT_W)
+  ) u_dir (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_wr_high      (cfg_r.wr_high),
+      .i_wr_low       (cfg_r.wr_low),
+      .i_wr_free_count(wr_free_count_r),
+      .i_wr_aged      (wr_aged_r),
+      .i_release_drain(release_drain_r),
+      .i_rd_any       (rd_any_r),
+      .i_rd_lat       (rd_lat_r),
+      .i_rd_aged      (rd_aged_r),
+      .i_rd_issue     (rd_issue),
+      .i_wr_issue     (wr_issue),
+      .o_write_mode   (write_mode)
+  );
+
+  // Writes of the mode count as aged for the claims on their banks.
+  assign drain = write_mode;
 
   // ---- Latency-class reads waiting ----
   always_ff @(posedge i_clk) begin
@@ -548,7 +505,7 @@ module epm_sched
       .i_wr_row       (wr_row_cand),
       .i_page_row     (page_cand),
       .i_special      (special_cand),
-      .i_write_first  (drain),
+      .i_write_mode   (write_mode),
       .i_rd_col_shared(rd_col_shared),
       .i_wr_col_shared(wr_col_shared),
       .i_ref_req      (i_ref_req),
@@ -563,18 +520,10 @@ module epm_sched
       .o_last_row     (last_row),
       .o_last_close   (last_close),
       .o_recent       (recent_banks),
-      .o_lat_act      (lat_act),
-      .o_lat_act_rank (lat_act_rank),
       .o_act_seen     (act_seen),
       .o_act_bank     (act_bank),
       .o_act_row      (act_row)
   );
-
-  // The page settings in the bundle are used by the timing tracker.
-  /* verilator lint_off UNUSEDSIGNAL */
-  epm_sched_cfg_t unused_cfg;
-  assign unused_cfg = i_cfg;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign o_col_issue.valid    = o_col_cmd.valid;
   assign o_col_issue.is_write = o_col_cmd.is_write;
@@ -582,11 +531,13 @@ module epm_sched
 
   // ---- Assertions ----
 `ifndef SYNTHESIS
-  a_wr_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_count_r == COUNT_W'($countones(
-      wr_valid
-  )))
-  else $error("epm_sched: write count differs from the queued writes");
+  a_read_mode_no_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !write_mode |-> !wr_issue)
+  else $error("epm_sched: WR issued in read mode");
+
+  a_write_mode_no_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_mode |-> !rd_issue)
+  else $error("epm_sched: RD issued in write mode");
 
   a_alloc_fields :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc.valid |-> !$isunknown(i_alloc))

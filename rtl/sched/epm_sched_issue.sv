@@ -21,7 +21,7 @@ module epm_sched_issue
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Policy and request state
-    input logic          i_write_first,
+    input logic          i_write_mode,
     input logic          i_rd_col_shared,
     input logic          i_wr_col_shared,
     input epm_ref_req_t  i_ref_req,
@@ -40,10 +40,6 @@ module epm_sched_issue
     output epm_bank_ref_t             o_last_row,
     output epm_bank_ref_t             o_last_close,
     output logic          [BANKS-1:0] o_recent,
-
-    // ACT of a latency-class read this cycle, and its rank
-    output logic o_lat_act,
-    output logic o_lat_act_rank,
 
     // Row that the ready vector shows open for the first time this cycle
     output logic                 o_act_seen,
@@ -207,9 +203,8 @@ module epm_sched_issue
 
   // ---- Column pick ----
   // Two column commands never go in adjacent cycles, which lets the first
-  // stage predict whether its last pick can still go. The preferred pick
-  // waits out a history conflict rather than let the other kind turn the
-  // bus around.
+  // stage predict whether its last pick can still go. Only the kind of the
+  // bus direction issues.
   epm_need_t rd_need;
   epm_need_t wr_need;
   logic      rd_go;
@@ -221,39 +216,14 @@ module epm_sched_issue
   /* verilator lint_on UNUSEDSIGNAL */
   epm_need_t col_need;
 
-  assign rd_need = history_need(i_rd_col.cmd, i_rd_col.slot);
-  assign wr_need = history_need(i_wr_col.cmd, i_wr_col.slot);
-  assign rd_go   = i_rd_col.valid && !col_hist_r[0].valid && epm_need_fits(rd_need, 1'b1);
-  assign wr_go   = i_wr_col.valid && !col_hist_r[0].valid && epm_need_fits(wr_need, 1'b1);
-
-  // Aged entries go ahead of the drain order. When both queues offer one,
-  // they take turns, so that neither queue can hold the other off.
-  logic col_turn_r;
-  logic rd_col_aged;
-  logic wr_col_aged;
-
-  assign rd_col_aged = i_rd_col.valid && i_rd_col.aged;
-  assign wr_col_aged = i_wr_col.valid && i_wr_col.aged;
-
-  always_comb begin
-    if (i_rd_col.valid && i_rd_col.lat) take_write = 1'b0;
-    else if (rd_col_aged && wr_col_aged) take_write = col_turn_r;
-    else if (rd_col_aged || wr_col_aged) take_write = wr_col_aged;
-    else if (i_write_first && i_wr_col.valid) take_write = 1'b1;
-    else take_write = !i_rd_col.valid;
-
-    col      = take_write ? i_wr_col : i_rd_col;
-    col_need = take_write ? wr_need : rd_need;
-    col_go   = take_write ? wr_go : rd_go;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      col_turn_r <= 1'b0;
-    end else if (col_go && rd_col_aged && wr_col_aged) begin
-      col_turn_r <= !take_write;
-    end
-  end
+  assign rd_need    = history_need(i_rd_col.cmd, i_rd_col.slot);
+  assign wr_need    = history_need(i_wr_col.cmd, i_wr_col.slot);
+  assign rd_go      = i_rd_col.valid && !col_hist_r[0].valid && epm_need_fits(rd_need, 1'b1);
+  assign wr_go      = i_wr_col.valid && !col_hist_r[0].valid && epm_need_fits(wr_need, 1'b1);
+  assign take_write = i_write_mode;
+  assign col        = take_write ? i_wr_col : i_rd_col;
+  assign col_need   = take_write ? wr_need : rd_need;
+  assign col_go     = take_write ? wr_go : rd_go;
 
   // ---- Row pick ----
   epm_phy_cmd_t row_cmd      [ROW_CANDS];
@@ -263,19 +233,44 @@ module epm_sched_issue
   logic         row_ok       [ROW_CANDS];
   logic         special_live;
 
-  // A refresh or firmware pick is dropped if its request has moved on.
-  always_comb begin
-    if (i_special.from_fw) begin
-      special_live = i_fw_valid;
+  // A refresh or firmware pick is dropped if its request has moved on. The
+  // pick reads the requests as registered here, and only the valid bits of
+  // this cycle gate the chosen command, because the refresh engine may
+  // withdraw a request in any cycle.
+  epm_ref_req_t ref_req_r;
+  logic         fw_valid_r;
+  logic         ref_done_r;
+  logic         fw_done_r;
+  logic         special_now;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ref_req_r  <= '0;
+      fw_valid_r <= 1'b0;
+      ref_done_r <= 1'b0;
+      fw_done_r  <= 1'b0;
     end else begin
-      special_live = i_ref_req.valid && (i_ref_req.rank == i_special.cmd.rank) &&
-          (i_ref_req.same_bank == (i_special.cmd.cmd inside {CMD_PRESB, CMD_REFSB})) &&
-          (!i_ref_req.same_bank || (i_ref_req.bank == i_special.cmd.bank)) &&
-          (i_ref_req.urgent || (i_ref_req.same_bank ?
-                                !i_lat_wait[{i_ref_req.rank, i_ref_req.bank}] :
-                                (i_lat_wait[i_ref_req.rank*BANKS_PER_BG+:BANKS_PER_BG] == '0)));
+      ref_req_r  <= i_ref_req;
+      fw_valid_r <= i_fw_valid;
+      ref_done_r <= o_ref_done;
+      fw_done_r  <= o_fw_done;
     end
   end
+
+  always_comb begin
+    if (i_special.from_fw) begin
+      special_live = fw_valid_r && !fw_done_r;
+    end else begin
+      special_live = ref_req_r.valid && !ref_done_r && (ref_req_r.rank == i_special.cmd.rank) &&
+          (ref_req_r.same_bank == (i_special.cmd.cmd inside {CMD_PRESB, CMD_REFSB})) &&
+          (!ref_req_r.same_bank || (ref_req_r.bank == i_special.cmd.bank)) &&
+          (ref_req_r.urgent || (ref_req_r.same_bank ?
+                                !i_lat_wait[{ref_req_r.rank, ref_req_r.bank}] :
+                                (i_lat_wait[ref_req_r.rank*BANKS_PER_BG+:BANKS_PER_BG] == '0)));
+    end
+  end
+
+  assign special_now = i_special.from_fw ? i_fw_valid : i_ref_req.valid;
 
   always_comb begin
     row_cmd[SPECIAL]    = i_special.cmd;
@@ -371,7 +366,7 @@ module epm_sched_issue
     always_comb begin
       if (rd_aged && wr_aged) write_first = row_turn_r;
       else if (rd_aged || wr_aged) write_first = wr_aged;
-      else write_first = i_write_first;
+      else write_first = i_write_mode;
     end
 
     assign order_req = {
@@ -430,7 +425,7 @@ module epm_sched_issue
     o_col_cmd.index    = col.index;
 
     o_row_cmd          = '0;
-    o_row_cmd.valid    = row_go;
+    o_row_cmd.valid    = row_go && ((row_pick != 3'(SPECIAL)) || special_now);
     o_row_cmd.slot     = row_slot[row_pick][1:0];
     o_row_cmd.cmd      = row_cmd[row_pick];
     case (row_pick)
@@ -446,12 +441,10 @@ module epm_sched_issue
     endcase
   end
 
-  assign o_lat_act = row_go && (row_pick == 3'(LAT_ROW)) && (row_cmd[LAT_ROW].cmd == CMD_ACT);
-  assign o_lat_act_rank = row_cmd[LAT_ROW].rank;
-
-  assign o_ref_done = row_go && (row_pick == 3'(SPECIAL)) && !i_special.from_fw &&
+  assign o_ref_done = row_go && (row_pick == 3'(SPECIAL)) && special_now && !i_special.from_fw &&
       i_special.finishes;
-  assign o_fw_done = row_go && (row_pick == 3'(SPECIAL)) && i_special.from_fw && i_special.finishes;
+  assign o_fw_done = row_go && (row_pick == 3'(SPECIAL)) && special_now && i_special.from_fw &&
+      i_special.finishes;
 
   // ---- Assertions ----
 `ifndef SYNTHESIS

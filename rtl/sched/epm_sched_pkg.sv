@@ -22,6 +22,10 @@ package epm_sched_pkg;
   localparam int LOOKAHEAD = HISTORY * SLOTS;
   localparam int BURST_CLOCKS = BURST_BEATS / 2;
 
+  // Batch of one bus direction, in column commands and in core cycles
+  localparam int BATCH_COLS = 4;
+  localparam int BATCH_CYCLES = 16;
+
   // Earliest slot in the issue cycle, NOT_THIS_CYCLE when none fits
   typedef logic [NEED_W-1:0] epm_need_t;
   localparam epm_need_t NOT_THIS_CYCLE = 3'd4;

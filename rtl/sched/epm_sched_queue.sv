@@ -37,7 +37,6 @@ module epm_sched_queue
     input logic                         i_pause,
     input logic                         i_col_may_issue,
     input logic                         i_drain,
-    input logic          [    RANKS-1:0] i_hold_rank,
     input logic          [    BANKS-1:0] i_keep,
 
     // Entry view for the scheduler
@@ -199,10 +198,6 @@ module epm_sched_queue
   // its banks, and once urgent every ACT and column command. A same-bank
   // refresh also holds back bandwidth-class reads, because a row-hit stream
   // would otherwise keep its bank open until the refresh turns urgent.
-  // Writes stop on a rank where a latency-class read hits an open row, so
-  // that the read does not wait out write-to-read turnarounds. An aged write
-  // still goes, so that a steady latency-class stream cannot starve writes.
-  // A held rank stops the bandwidth-class reads that are not aged the same way.
   // A miss precharges a row kept by hits only when it outranks them.
   logic [N-1:0] target;
   logic [N-1:0] act_block;
@@ -224,9 +219,8 @@ module epm_sched_queue
     assign target[e] = i_ref_req.valid && (rank == i_ref_req.rank) &&
         (!i_ref_req.same_bank || (index == i_ref_req.bank));
     assign act_block[e] = target[e] && (IS_WRITE || i_ref_req.urgent || !entry_r[e].lat);
-    assign col_block[e] = (target[e] &&
-        (IS_WRITE || i_ref_req.urgent || (i_ref_req.same_bank && !entry_r[e].lat))) ||
-        (i_hold_rank[rank] && !aged_r[e] && (IS_WRITE || !entry_r[e].lat));
+    assign col_block[e] = target[e] &&
+        (IS_WRITE || i_ref_req.urgent || (i_ref_req.same_bank && !entry_r[e].lat));
     assign pre_allow[e] = pre_free_r[e] || (entry_r[e].lat && pre_lat_r[e]) ||
         ((aged_r[e] || (IS_WRITE && i_drain)) && pre_aged_r[e]);
 

@@ -378,7 +378,7 @@ module tb_epm_sched;
     trace_t item;
     item.at     = cycle;
     item.urgent = ref_req.urgent;
-    item.drain  = u_sched.drain_r;
+    item.drain  = u_sched.write_mode;
     if (row_cmd.valid) begin
       item.cmd = row_cmd.cmd;
       trace.push_back(item);
@@ -1027,7 +1027,7 @@ module tb_epm_sched;
     aged = $countones(u_sched.rd_valid & u_sched.rd_aged) +
         $countones(u_sched.wr_valid & u_sched.wr_aged);
     if (aged > probe_aged_peak) probe_aged_peak = aged;
-    if (u_sched.drain_r) probe_drain = 1'b1;
+    if (u_sched.write_mode) probe_drain = 1'b1;
   endfunction
 
   function automatic int queued_count();
@@ -1057,11 +1057,11 @@ module tb_epm_sched;
         settle_debt();
         probe_watch();
         hold_watch();
-        if (u_sched.drain_r && !last_drain) seen_drain++;
+        if (u_sched.write_mode && !last_drain) seen_drain++;
         if (temp_hot != last_hot) seen_hot++;
         if (last_request && !ref_req.valid && !ref_done && refresh_cfg.enable) seen_cancel++;
         if (wr_blocked != '0) seen_blocked++;
-        last_drain   = u_sched.drain_r;
+        last_drain   = u_sched.write_mode;
         last_hot     = temp_hot;
         last_request = ref_req.valid && !ref_done;
         if (row_cmd.valid && row_cmd.cmd.cmd == CMD_ACT) count_act++;

@@ -12,7 +12,8 @@
 
   function automatic bit aged_case_mode();
     return $test$plusargs("aged_lat_hit") || $test$plusargs("aged_turnaround") ||
-        $test$plusargs("page_recovery");
+        $test$plusargs("page_recovery") || $test$plusargs("direction_hazard") ||
+        $test$plusargs("direction_lat_stream") || $test$plusargs("write_rate");
   endfunction
 
   // Last ACT, column command and PRE of each bank, in cycles of this block
@@ -248,12 +249,13 @@
       track_step(probe);
       if (probe.alloc_at >= 0 && track_wait(probe) > AGED_CASE_LIMIT) break;
     end
-    bound = cap + age_bound();
+    bound = cap + age_bound() + dir_bound();
     $display("aged %s beside %s every %0d cycles: %0d cycles from allocation to its %s%s, bound %0d",
              probe_write ? "write" : "read", probe_write ? "read hits" : "write hits", period,
              track_wait(probe), probe_write ? "WR" : "RD", issue_note(probe), bound);
     if (probe.issue_at < 0 || track_wait(probe) > bound) begin
-      aged_case_fail($sformatf("aged %s over its cap plus T_AGE", probe_write ? "write" : "read"));
+      aged_case_fail($sformatf("aged %s over its cap plus T_AGE and T_DIR",
+                               probe_write ? "write" : "read"));
     end
     case_restore();
   endtask
@@ -306,6 +308,219 @@
     case_restore();
   endtask
 
+  // ---- Bus direction ----
+  // T_DIR of the specification: one batch, the decision delay and the
+  // write-to-read turnaround
+  function automatic int dir_bound();
+    return (int'(timing.cwl) + 8 + int'(timing.t_wtr_l) + SLOTS - 1) / SLOTS + 20;
+  endfunction
+
+  // Cycles, up to now, since a queued write was last free of a hazard
+  longint case_free_at;
+  longint case_mode_bad;
+  longint case_stretch_at;
+  longint case_stretch_worst;
+  bit     case_lat_seen;
+
+  always @(posedge clk) begin
+    bit free;
+    bit lat;
+    free = 1'b0;
+    lat  = 1'b0;
+    for (int e = 0; e < N; e++) begin
+      if (wr_entry[e].queued && !wr_blocked[e]) free = 1'b1;
+      if (rd_entry[e].queued && rd_entry[e].lat) lat = 1'b1;
+    end
+    if (free) case_free_at = cycle;
+    if (rst_n && u_sched.write_mode && cycle > case_free_at + 3) case_mode_bad++;
+
+    // Write mode while a latency-class read waits
+    if (rst_n && u_sched.write_mode && lat) begin
+      if (!case_lat_seen) case_stretch_at = cycle;
+      case_lat_seen = 1'b1;
+      if (cycle - case_stretch_at + 1 > case_stretch_worst) begin
+        case_stretch_worst = cycle - case_stretch_at + 1;
+      end
+    end else begin
+      case_lat_seen = 1'b0;
+    end
+  end
+
+  // Twenty-four reads to rows of one bank, then writes to the same lines.
+  // Every write waits for the RD of its line, so none of them may hold the
+  // bus in write mode, and a read to another bank group sent behind them
+  // must not wait for the writes.
+  task automatic direction_hazard();
+    tracked_t reads [24];
+    tracked_t writes[24];
+    tracked_t other;
+    longint   start;
+    bit       done;
+    case_config(4095, 4095, 1'b0, 8, 8);
+    case_mode_bad = 0;
+    for (int k = 0; k < 24; k++) begin
+      reads[k] = track_new(case_addr(2, 1, 'h100 + k, k), 1'b0);
+      push_probe(reads[k].dram, 1'b0);
+    end
+    for (int k = 0; k < 24; k++) begin
+      writes[k] = track_new(reads[k].dram, 1'b1);
+      push_probe(writes[k].dram, 1'b1);
+    end
+    while (probes.size() != 0) @(posedge clk);
+    repeat (20) @(posedge clk);
+    other = track_new(case_addr(5, 3, 'h140, 9), 1'b0);
+    push_probe(other.dram, 1'b0);
+    start = cycle;
+    done  = 1'b0;
+    while (!done && cycle - start < 8 * AGED_CASE_LIMIT) begin
+      @(posedge clk);
+      track_step(other);
+      done = other.issue_at >= 0;
+      for (int k = 0; k < 24; k++) begin
+        track_step(reads[k]);
+        track_step(writes[k]);
+        if (writes[k].issue_at < 0) done = 1'b0;
+      end
+    end
+    $display("hazard-held writes: read to another bank group after %0d cycles%s, all writes issued: %0d, %0d cycles in write mode with no free write",
+             track_wait(other), issue_note(other), done, case_mode_bad);
+    if (!done) aged_case_fail("writes held by reads of their lines did not all issue");
+    if (case_mode_bad != 0) aged_case_fail("write mode held with every queued write hazard-held");
+    if (other.issue_at < 0 || track_wait(other) > 40) begin
+      aged_case_fail("read to another bank group waited behind hazard-held writes");
+    end
+    case_restore();
+  endtask
+
+  // A latency-class read every six cycles to bank groups 1 to 7, and four
+  // writes to bank group 0 that age after 64 cycles. Each write must issue
+  // within its cap plus (A + 1) * (T_AGE + T_DIR), write mode must never
+  // last more than one batch while a latency-class read waits, and no
+  // latency-class read may wait more than 200 cycles.
+  task automatic direction_lat_stream();
+    tracked_t writes[4];
+    int       cap;
+    int       sent;
+    int       bound;
+    int       stream_worst;
+    bit       done;
+    longint   start;
+    cap = 64;
+    case_config(4095, cap, 1'b0, 8, 8);
+    case_stretch_worst = 0;
+    stream_worst          = 0;
+    sent               = 0;
+    for (int k = 0; k < 60; k++) begin
+      if (k % 6 == 0) begin
+        forced.push_back(case_addr(1 + sent % 7, sent % 4, 'h300 + (sent / 7) % 2, sent % 64));
+        sent++;
+      end
+      @(posedge clk);
+    end
+    for (int k = 0; k < 4; k++) begin
+      writes[k] = track_new(case_addr(0, 2, 'h3E0, k), 1'b1);
+      push_probe(writes[k].dram, 1'b1);
+    end
+    start = cycle;
+    done  = 1'b0;
+    for (int k = 0; !done && k < 4 * AGED_CASE_LIMIT; k++) begin
+      if (k % 6 == 0) begin
+        forced.push_back(case_addr(1 + sent % 7, sent % 4, 'h300 + (sent / 7) % 2, sent % 64));
+        sent++;
+      end
+      @(posedge clk);
+      for (int e = 0; e < N; e++) begin
+        if (rd_entry[e].queued && rd_entry[e].lat && cycle - rd_entry[e].alloc_cycle > stream_worst) begin
+          stream_worst = int'(cycle - rd_entry[e].alloc_cycle);
+        end
+      end
+      done = 1'b1;
+      for (int w = 0; w < 4; w++) begin
+        track_step(writes[w]);
+        if (writes[w].issue_at < 0) done = 1'b0;
+      end
+    end
+    for (int w = 0; w < 4; w++) begin
+      bound = cap + (w + 1) * (age_bound() + dir_bound());
+      $display("write %0d beside a latency-class stream: WR after %0d cycles%s, bound %0d", w,
+               track_wait(writes[w]), issue_note(writes[w]), bound);
+      if (writes[w].issue_at < 0 || track_wait(writes[w]) > bound) begin
+        aged_case_fail("aged write starved by a latency-class read stream");
+      end
+    end
+    $display("latency-class stream: %0d reads, worst wait %0d cycles, longest write mode with one waiting %0d cycles (batch %0d plus delay)",
+             sent, stream_worst, case_stretch_worst, epm_sched_pkg::BATCH_CYCLES);
+    if (case_stretch_worst > epm_sched_pkg::BATCH_CYCLES + 3) begin
+      aged_case_fail("write mode outlasted one batch while a latency-class read waited");
+    end
+    if (stream_worst > 200) aged_case_fail("latency-class read waited more than 200 cycles");
+    case_restore();
+  endtask
+
+  // Rows of bank 0 of every bank group are opened by a first pass of writes
+  // and kept by the page timer. Sixteen writes then hit them, bank groups in
+  // turn, and every WR after the first must follow the one before by exactly
+  // tCCD_S.
+  task automatic write_rate();
+    tracked_t opening[BANK_GROUPS];
+    longint   wr_clock[$];
+    int       gap_low;
+    int       gap_high;
+    int       wrong;
+    int       count;
+    bit       opened;
+    longint   start;
+    case_config(4095, 4095, 1'b0, 8, 200);
+    for (int g = 0; g < BANK_GROUPS; g++) begin
+      opening[g] = track_new(case_addr(g, 0, 'h220, 0), 1'b1);
+      push_probe(opening[g].dram, 1'b1);
+    end
+    start  = cycle;
+    opened = 1'b0;
+    while (!opened) begin
+      @(posedge clk);
+      opened = 1'b1;
+      for (int g = 0; g < BANK_GROUPS; g++) begin
+        track_step(opening[g]);
+        if (opening[g].issue_at < 0) opened = 1'b0;
+      end
+      if (cycle - start > AGED_CASE_LIMIT) fail("row-opening writes hung");
+    end
+    repeat (10) @(posedge clk);
+
+    for (int k = 0; k < 2 * BANK_GROUPS; k++) begin
+      push_probe(case_addr(k % BANK_GROUPS, 0, 'h220, 1 + k / BANK_GROUPS), 1'b1);
+    end
+    count = 0;
+    start = cycle;
+    while (count < 2 * BANK_GROUPS && cycle - start < AGED_CASE_LIMIT) begin
+      @(posedge clk);
+      if (row_cmd.valid && row_cmd.cmd.cmd != CMD_NOP) begin
+        aged_case_fail($sformatf("%s during the write pass, a row was not kept",
+                                 row_cmd.cmd.cmd.name()));
+      end
+      if (col_cmd.valid && col_cmd.is_write) begin
+        wr_clock.push_back(longint'(SLOTS) * cycle + longint'(col_cmd.slot));
+        count++;
+      end
+    end
+    gap_low  = 1 << 30;
+    gap_high = 0;
+    wrong    = 0;
+    for (int k = 1; k < wr_clock.size(); k++) begin
+      int gap;
+      gap = int'(wr_clock[k] - wr_clock[k-1]);
+      if (gap < gap_low) gap_low = gap;
+      if (gap > gap_high) gap_high = gap;
+      if (gap != int'(timing.t_ccd_s)) wrong++;
+    end
+    $display("write pass to eight bank groups: %0d WR, gaps %0d to %0d clocks, tCCD_S %0d, %0d gaps off",
+             wr_clock.size(), gap_low, gap_high, timing.t_ccd_s, wrong);
+    if (wr_clock.size() != 2 * BANK_GROUPS) aged_case_fail("write pass did not finish");
+    if (wrong != 0) aged_case_fail("back-to-back writes to other bank groups not at tCCD_S");
+    case_restore();
+  endtask
+
   task automatic aged_cases();
     aged_case_failures = 0;
     if ($test$plusargs("aged_lat_hit")) aged_lat_hit();
@@ -315,6 +530,9 @@
       aged_turnaround(1'b1, 2);
       aged_turnaround(1'b1, 4);
     end
+    if ($test$plusargs("direction_hazard")) direction_hazard();
+    if ($test$plusargs("direction_lat_stream")) direction_lat_stream();
+    if ($test$plusargs("write_rate")) write_rate();
     if ($test$plusargs("page_recovery")) begin
       page_recovery_case("lone write", 1'b1, 8, 16);
       page_recovery_case("lone read", 1'b0, 1, 2);

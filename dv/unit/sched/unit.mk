@@ -7,9 +7,11 @@ sched_TOP  := tb_epm_sched
 sched_SRCS := rtl/pkg/epm_pkg.sv rtl/pkg/epm_reg_pkg.sv rtl/common/epm_fifo.sv \
               rtl/common/epm_pick_first.sv rtl/common/epm_age_matrix.sv \
               rtl/sched/epm_sched_pkg.sv rtl/sched/epm_sched_queue.sv \
-              rtl/sched/epm_sched_special.sv rtl/sched/epm_sched_issue.sv \
+              rtl/sched/epm_sched_special.sv rtl/sched/epm_sched_dir.sv \
+              rtl/sched/epm_sched_issue.sv \
               rtl/sched/epm_sched.sv rtl/sched/epm_bank_state.sv rtl/sched/epm_bank_timing.sv \
               rtl/refresh/epm_fw_queue.sv rtl/refresh/epm_refresh.sv \
+              formal/sched_dir/epm_sched_dir_props.sv formal/sched_dir/epm_sched_dir_bind.sv \
               dv/ddr5/epm_ddr5_ref_cfg.sv dv/ddr5/epm_ddr5_model.sv dv/unit/sched/tb_epm_sched.sv
 sched_FLAGS := -Idv/unit/sched
 
@@ -52,8 +54,27 @@ sched_aged_turnaround_TOP   := tb_epm_sched
 sched_aged_turnaround_SRCS  := $(sched_SRCS)
 sched_aged_turnaround_FLAGS := $(sched_FLAGS)
 sched_aged_turnaround_ARGS  := +aged_turnaround
-# Known failure: an aged read waits as long as non-aged writes to the other bank groups of its rank renew tWTR
-sched_aged_turnaround_XFAIL := 1
+
+# Writes that wait for reads of their lines do not hold the bus in write mode
+UNIT_TESTS += sched_direction_hazard
+sched_direction_hazard_TOP   := tb_epm_sched
+sched_direction_hazard_SRCS  := $(sched_SRCS)
+sched_direction_hazard_FLAGS := $(sched_FLAGS)
+sched_direction_hazard_ARGS  := +direction_hazard
+
+# Aged writes get a batch beside a steady latency-class read stream
+UNIT_TESTS += sched_direction_lat_stream
+sched_direction_lat_stream_TOP   := tb_epm_sched
+sched_direction_lat_stream_SRCS  := $(sched_SRCS)
+sched_direction_lat_stream_FLAGS := $(sched_FLAGS)
+sched_direction_lat_stream_ARGS  := +direction_lat_stream
+
+# Back-to-back row-hit writes to other bank groups at tCCD_S
+UNIT_TESTS += sched_write_rate
+sched_write_rate_TOP   := tb_epm_sched
+sched_write_rate_SRCS  := $(sched_SRCS)
+sched_write_rate_FLAGS := $(sched_FLAGS)
+sched_write_rate_ARGS  := +write_rate
 
 # Page timer PRE after a lone RD or WR when tRAS, tRTP or tWR outlast T + 5
 UNIT_TESTS += sched_page_recovery
