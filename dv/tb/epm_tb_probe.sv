@@ -151,10 +151,10 @@ module epm_tb_probe
       queue_writes[1] += $countones(tb_direct.u_dut.u_core.g_sc[1].u_sched.wr_valid);
       queue_writes[2] += $countones(tb_direct.u_dut.u_core.g_sc[2].u_sched.wr_valid);
       queue_writes[3] += $countones(tb_direct.u_dut.u_core.g_sc[3].u_sched.wr_valid);
-      drain[0] += longint'(tb_direct.u_dut.u_core.g_sc[0].u_sched.drain_r);
-      drain[1] += longint'(tb_direct.u_dut.u_core.g_sc[1].u_sched.drain_r);
-      drain[2] += longint'(tb_direct.u_dut.u_core.g_sc[2].u_sched.drain_r);
-      drain[3] += longint'(tb_direct.u_dut.u_core.g_sc[3].u_sched.drain_r);
+      drain[0] += longint'(tb_direct.u_dut.u_core.g_sc[0].u_sched.write_mode);
+      drain[1] += longint'(tb_direct.u_dut.u_core.g_sc[1].u_sched.write_mode);
+      drain[2] += longint'(tb_direct.u_dut.u_core.g_sc[2].u_sched.write_mode);
+      drain[3] += longint'(tb_direct.u_dut.u_core.g_sc[3].u_sched.write_mode);
       for (int sc = 0; sc < SUBCHANNELS; sc++) begin
         if (tb_direct.u_dut.u_core.col_cmd[sc].valid) begin
           if (tb_direct.u_dut.u_core.col_cmd[sc].is_write) wr_cmds[sc]++;
@@ -211,5 +211,178 @@ module epm_tb_probe
           rsp_credits[port]), mean(reads_out[port]));
     end
   endfunction
+
+  // ==========================================================================
+  // Empty column slots
+  // ==========================================================================
+
+  // Each core cycle in which a subchannel's data bus carries no burst (no
+  // column command in this cycle or the one before) is charged to the first
+  // cause of the list below that holds. The bandwidth tests print the table
+  // at the end of the run, and +slot_table prints it for any test. The rules
+  // read the scheduler and the QoS unit and are approximate: the DRAM
+  // timing causes are told apart by the commands of the last few cycles.
+  typedef enum int {
+    SLOT_BUSY,
+    SLOT_WRITE_MODE,
+    SLOT_TRACKER_FULL,
+    SLOT_HEAD_ELSEWHERE,
+    SLOT_NO_GRANT,
+    SLOT_NO_READ,
+    SLOT_PICK,
+    SLOT_TURNAROUND,
+    SLOT_RCD,
+    SLOT_COLUMN,
+    SLOT_REFRESH,
+    SLOT_FAW,
+    SLOT_RRD,
+    SLOT_BANK_BUSY,
+    SLOT_CAUSES
+  } slot_cause_e;
+
+  localparam string SLOT_NAMES[SLOT_CAUSES] = '{
+      "burst on the bus",
+      "bus in write mode",
+      "tracker partition full",
+      "host head waits for another subchannel",
+      "no admission grant",
+      "no read queued",
+      "pick pipeline (candidate not issued)",
+      "write-to-read turnaround",
+      "tRCD of a queued hit",
+      "other column timing of a queued hit",
+      "refresh requested, misses only",
+      "tFAW, misses only",
+      "tRRD, misses only",
+      "tRP, tRAS or tRC, misses only"
+  };
+
+  // Cycles since the last column command, WR, ACT, and the fourth ACT back
+  localparam int RECENT_WR = 18;
+  localparam int RECENT_ACT = 14;
+  localparam int RECENT_RRD = 3;
+  localparam int RECENT_FAW = 10;
+
+  bit          slot_on;
+  bit          slot_started;
+  longint      slot_cycles;
+  longint      slot_count   [SUBCHANNELS][SLOT_CAUSES];
+  slot_cause_e slot_now     [SUBCHANNELS];
+
+  initial begin
+    string test;
+    slot_on = $test$plusargs("slot_table");
+    if ($value$plusargs("test=%s", test) && test.substr(0, 8) == "bandwidth") slot_on = 1'b1;
+    slot_started = 1'b0;
+    slot_cycles  = 0;
+    for (int sc = 0; sc < SUBCHANNELS; sc++) begin
+      for (int c = 0; c < SLOT_CAUSES; c++) slot_count[sc][c] = 0;
+    end
+  end
+
+  for (genvar sc = 0; sc < SUBCHANNELS; sc++) begin : g_slot
+    longint col_at;
+    longint wr_at;
+    longint act_at  [4];
+    longint now;
+
+    initial begin
+      now    = 0;
+      col_at = -100;
+      wr_at  = -100;
+      for (int i = 0; i < 4; i++) act_at[i] = -100;
+    end
+
+    always @(posedge i_clk) begin
+      logic [PART_ENTRIES-1:0] hits;
+      bit                      elsewhere;
+      bit                      waiting;
+      slot_cause_e             cause;
+      hits = tb_direct.u_dut.u_core.g_sc[sc].u_sched.rd_valid &
+          tb_direct.u_dut.u_core.g_sc[sc].u_sched.rd_hit;
+      elsewhere = 1'b0;
+      waiting   = 1'b0;
+      for (int q = 0; q < QUEUES; q++) begin
+        if (tb_direct.u_dut.u_core.u_qos.head_valid[q] &&
+            !tb_direct.u_dut.u_core.u_qos.req_valid[q] &&
+            int'(tb_direct.u_dut.u_core.u_qos.pres_sc[q]) != sc) begin
+          elsewhere = 1'b1;
+        end
+        if (tb_direct.u_dut.u_core.u_qos.req_valid[q] &&
+            int'(tb_direct.u_dut.u_core.u_qos.pres_sc[q]) == sc) begin
+          waiting = 1'b1;
+        end
+      end
+
+      if (tb_direct.u_dut.u_core.col_cmd[sc].valid || col_at == now - 1) begin
+        cause = SLOT_BUSY;
+      end else if (tb_direct.u_dut.u_core.g_sc[sc].u_sched.write_mode) begin
+        cause = SLOT_WRITE_MODE;
+      end else if (tb_direct.u_dut.u_core.g_sc[sc].u_sched.rd_valid == '0) begin
+        if (!tb_direct.u_dut.u_core.u_qos.read_ok_bw[sc]) cause = SLOT_TRACKER_FULL;
+        else if (waiting) cause = SLOT_NO_GRANT;
+        else if (elsewhere) cause = SLOT_HEAD_ELSEWHERE;
+        else cause = SLOT_NO_READ;
+      end else if (tb_direct.u_dut.u_core.g_sc[sc].u_sched.rd_col_cand.valid) begin
+        cause = SLOT_PICK;
+      end else if (hits != '0) begin
+        if (now - wr_at <= RECENT_WR) cause = SLOT_TURNAROUND;
+        else if (now - act_at[0] <= RECENT_ACT) cause = SLOT_RCD;
+        else cause = SLOT_COLUMN;
+      end else if (tb_direct.u_dut.u_core.g_sc[sc].u_sched.i_ref_req.valid) begin
+        cause = SLOT_REFRESH;
+      end else if (now - act_at[3] <= RECENT_FAW) begin
+        cause = SLOT_FAW;
+      end else if (now - act_at[0] <= RECENT_RRD) begin
+        cause = SLOT_RRD;
+      end else if (now - act_at[0] <= RECENT_ACT) begin
+        cause = SLOT_RCD;
+      end else begin
+        cause = SLOT_BANK_BUSY;
+      end
+      slot_now[sc] = cause;
+
+      if (tb_direct.u_dut.u_core.col_cmd[sc].valid) begin
+        col_at = now;
+        if (tb_direct.u_dut.u_core.col_cmd[sc].is_write) wr_at = now;
+      end
+      if (tb_direct.u_dut.u_core.row_cmd[sc].valid &&
+          tb_direct.u_dut.u_core.row_cmd[sc].cmd.cmd == CMD_ACT) begin
+        act_at[3] = act_at[2];
+        act_at[2] = act_at[1];
+        act_at[1] = act_at[0];
+        act_at[0] = now;
+      end
+      now++;
+    end
+  end
+
+  // Counting starts with the first column command of the run
+  always @(negedge i_clk) begin
+    if (slot_on && tb_direct.ctl.core_rst_n && tb_direct.u_dut.u_core.o_enable) begin
+      for (int sc = 0; sc < SUBCHANNELS; sc++) begin
+        if (tb_direct.u_dut.u_core.col_cmd[sc].valid) slot_started = 1'b1;
+      end
+      if (slot_started) begin
+        slot_cycles++;
+        for (int sc = 0; sc < SUBCHANNELS; sc++) slot_count[sc][slot_now[sc]]++;
+      end
+    end
+  end
+
+  final begin
+    if (slot_on && slot_cycles != 0) begin
+      $display("slot table: share of %0d core cycles per subchannel, by the first cause that holds",
+               slot_cycles);
+      $display("slot table: %-42s %8s %8s %8s %8s", "cause", "sc0", "sc1", "sc2", "sc3");
+      for (int c = 0; c < SLOT_CAUSES; c++) begin
+        $display("slot table: %-42s %7.2f%% %7.2f%% %7.2f%% %7.2f%%", SLOT_NAMES[c],
+                 100.0 * real'(slot_count[0][c]) / real'(slot_cycles),
+                 100.0 * real'(slot_count[1][c]) / real'(slot_cycles),
+                 100.0 * real'(slot_count[2][c]) / real'(slot_cycles),
+                 100.0 * real'(slot_count[3][c]) / real'(slot_cycles));
+      end
+    end
+  end
 
 endmodule

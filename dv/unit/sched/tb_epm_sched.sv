@@ -1027,7 +1027,7 @@ module tb_epm_sched;
     aged = $countones(u_sched.rd_valid & u_sched.rd_aged) +
         $countones(u_sched.wr_valid & u_sched.wr_aged);
     if (aged > probe_aged_peak) probe_aged_peak = aged;
-    if (u_sched.write_mode) probe_drain = 1'b1;
+    if (drain_writes) probe_drain = 1'b1;
   endfunction
 
   function automatic int queued_count();
@@ -1483,16 +1483,18 @@ module tb_epm_sched;
     worst = 0;
     foreach (probe_samples[k]) if (probe_samples[k] > worst) worst = probe_samples[k];
     $display("age cap, %s: worst %0d cycles from the cap to the column command, bound %0d",
-             name, worst + 1 - cap, age_bound());
-    if (probe_drain) fail("a write drain ran while an age-cap probe waited");
+             name, worst + 1 - cap, age_bound() + dir_bound());
+    if (probe_drain) fail("a Release drain ran while an age-cap probe waited");
     if (probe_aged_peak > 1) fail("entries other than the probe aged while it waited");
-    if (worst + 1 - cap > age_bound()) fail("aged row miss over the specification's bound");
+    if (worst + 1 - cap > age_bound() + dir_bound()) begin
+      fail("aged row miss over the specification's bound");
+    end
   endtask
 
   // A row miss behind a row-hit stream of its own kind whose entries age
   // too. The hits that age after the miss must stop at its claim, so its wait
-  // from aging to the column command stays within (A + 1) * T_AGE, where A
-  // counts the requests that aged before it and were still queued.
+  // from aging to the column command stays within (A + 1) * (T_AGE + T_DIR),
+  // where A counts the requests that aged before it and were still queued.
   task automatic aged_stream(input string name, input bit is_write);
     int     cap;
     int     bound;
@@ -1550,7 +1552,7 @@ module tb_epm_sched;
       end
       while (probe_samples.size() <= k) @(posedge clk);
       waits.push_back(int'(probe_samples[k]) + 1 - cap);
-      bound = (older + 1) * age_bound();
+      bound = (older + 1) * (age_bound() + dir_bound());
       if (bound - waits[k] < worst_margin) worst_margin = bound - waits[k];
       $display("aged stream, %s: probe %0d waited %0d cycles after aging, %0d aged before it, bound %0d",
                name, k, waits[k], older, bound);
@@ -1564,7 +1566,7 @@ module tb_epm_sched;
     @(posedge clk);
     sched_cfg.rd_age_cap <= RST_RD_AGE_CAP;
     sched_cfg.wr_age_cap <= RST_WR_AGE_CAP;
-    if (probe_drain) fail("a write drain ran while an aged-stream probe waited");
+    if (probe_drain) fail("a Release drain ran while an aged-stream probe waited");
   endtask
 
   // Latency-class reads to a closed bank of a rank whose open rows take a
