@@ -473,10 +473,11 @@ specification's 22 cycles, and the measured figure is given in the README.
    Admission with stage A skipped               1
    Tracker allocation                           1
    Two-cycle selection                          2
+   PHY interface command register               1
    PHY interface output register                1
    Second half of the burst and alignment       2
    ECC check with zero syndrome                 1
    Response FIFO write                          1
    Synchronizer and host output register        4.8
-   Total                                        21
+   Total                                        22
    ===========================================  ======
