@@ -20,9 +20,12 @@ rtl/decode/epm_addr_decode.sv
 rtl/decode/epm_extent_mgr.sv
 rtl/decode/epm_clear_engine.sv
 rtl/qos/epm_qos_bucket.sv
+rtl/qos/epm_qos_queue.sv
+rtl/qos/epm_qos_budget.sv
 rtl/qos/epm_qos_pool.sv
 rtl/qos/epm_qos_arb.sv
 rtl/qos/epm_qos_hold.sv
+rtl/qos/epm_qos_request.sv
 rtl/qos/epm_qos_hint.sv
 rtl/qos/epm_qos.sv
 rtl/tracker/epm_tracker_part.sv

@@ -73,39 +73,45 @@ module epm_qos
   localparam int CLEAR_REQ = QUEUES;
   localparam int SCRUB_REQ = QUEUES + 1;
   localparam int POOL_W = (NPOOLS > 1) ? $clog2(NPOOLS) : 1;
-  localparam int FREE_W = ENTRY_W + 1;
   localparam int LIMIT_W = 9;
   localparam int RETIRES = NLANES + 6 + 4;
   localparam int HOST_INDEX_W = $clog2(NHOSTS);
   localparam int LANE_INDEX_W = $clog2(NLANES);
-
-  // ---- Stage A levels ----
   localparam int LEVELS = 7;
   localparam int LEVEL_W = $clog2(LEVELS);
-  localparam int LEVEL_LAT = 0;
-  localparam int LEVEL_DEMAND = 1;
-  localparam int LEVEL_RAISED = 2;
-  localparam int LEVEL_IN = 3;
-  localparam int LEVEL_OUT = 4;
-  localparam int LEVEL_CLEAR = 5;
-  localparam int LEVEL_SCRUB = 6;
-
-  // ---- Background minimum rates ----
-  // An accumulator gains the programmed rate every cycle a request is ready
-  // and pays 1,024 per grant. The source is behind while it holds a whole grant.
-  localparam int RATE_ACC_W = 18;
-  localparam logic [RATE_ACC_W-1:0] RATE_GRANT = RATE_ACC_W'(1024);
-  localparam logic [RATE_ACC_W-1:0] RATE_CAP = RATE_ACC_W'(2048);
-
-  // ---- Background clear on idle capacity ----
-  // Writes a subchannel may hold before an idle-capacity zero write waits, kept
-  // well under the drain watermark so the clear never starts a drain itself.
-  localparam int CLEAR_IDLE_WRITES = 8;
 
   // ---- Data sources at stage B ----
   localparam logic [1:0] DATA_ZERO = 2'd0;
   localparam logic [1:0] DATA_POOL = 2'd1;
   localparam logic [1:0] DATA_SCRUB = 2'd2;
+
+  // ---- Settings ----
+  // Every setting passes one register in this unit, so a commit reaches all of
+  // them in the same cycle. The look-ahead registers of stage A take the
+  // settings from the ports, because they hold the next cycle's values.
+  logic [NHOSTS-1:0] cap_mode_r;
+  logic [      15:0] clear_min_rate_r;
+  logic [      15:0] scrub_min_rate_r;
+  logic [       4:0] rsv_read_r;
+  logic [       4:0] rsv_write_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cap_mode_r       <= '0;
+      clear_min_rate_r <= '0;
+      scrub_min_rate_r <= '0;
+      rsv_read_r       <= '0;
+      rsv_write_r      <= '0;
+    end else begin
+      for (int host = 0; host < NHOSTS; host++) begin
+        cap_mode_r[host] <= i_qos_host[host].cap_mode;
+      end
+      clear_min_rate_r <= i_qos_global.clear_min_rate;
+      scrub_min_rate_r <= i_qos_global.scrub_min_rate;
+      rsv_read_r       <= i_qos_global.rsv_read;
+      rsv_write_r      <= i_qos_global.rsv_write;
+    end
+  end
 
   // ---- Arrivals ----
   logic         [NLANES-1:0] lane_flush;
@@ -151,7 +157,20 @@ module epm_qos
   logic         [QUEUES-1:0][       SC_W-1:0] head_sc;
   logic         [QUEUES-1:0]                  head_write;
   logic         [QUEUES-1:0]                  head_hold;
+  logic         [QUEUES-1:0]                  head_same;
   logic         [QUEUES-1:0][    COUNT_W-1:0] queue_count;
+  logic         [QUEUES-1:0]                  keep_valid;
+  logic         [QUEUES-1:0][     SLOT_W-1:0] keep_slot;
+  logic         [QUEUES-1:0][       SC_W-1:0] keep_sc;
+  logic         [QUEUES-1:0]                  keep_write;
+  logic         [QUEUES-1:0]                  keep_hold;
+  logic         [QUEUES-1:0]                  keep_same;
+  logic         [QUEUES-1:0]                  next_valid;
+  logic         [QUEUES-1:0][     SLOT_W-1:0] next_slot;
+  logic         [QUEUES-1:0][       SC_W-1:0] next_sc;
+  logic         [QUEUES-1:0]                  next_write;
+  logic         [QUEUES-1:0]                  next_hold;
+  logic         [QUEUES-1:0]                  next_same;
   logic         [QUEUES-1:0]                  pop;
   logic         [NPOOLS-1:0]                  pool_empty;
   logic         [NPOOLS-1:0]                  pool_flush;
@@ -163,6 +182,8 @@ module epm_qos
   epm_line_t    [NLANES-1:0]                  ram_rd_data;
 
   for (genvar pool = 0; pool < NPOOLS; pool++) begin : g_pool
+    localparam int QB = pool * POOL_QUEUES;
+
     assign pool_flush[pool] = lane_flush[pool*POOL_LANES];
 
     epm_qos_pool #(
@@ -179,14 +200,27 @@ module epm_qos
         .i_bypass       (bypass[pool*POOL_LANES+:POOL_LANES]),
         .i_stale_mark   (stale_mark),
         .i_stale_extent (i_release_extent),
-        .o_head_valid   (head_valid[pool*POOL_QUEUES+:POOL_QUEUES]),
-        .o_head_slot    (head_slot[pool*POOL_QUEUES+:POOL_QUEUES]),
-        .o_head_sc      (head_sc[pool*POOL_QUEUES+:POOL_QUEUES]),
-        .o_head_write   (head_write[pool*POOL_QUEUES+:POOL_QUEUES]),
-        .o_head_hold    (head_hold[pool*POOL_QUEUES+:POOL_QUEUES]),
-        .o_count        (queue_count[pool*POOL_QUEUES+:POOL_QUEUES]),
+        .o_head_valid   (head_valid[QB+:POOL_QUEUES]),
+        .o_head_slot    (head_slot[QB+:POOL_QUEUES]),
+        .o_head_sc      (head_sc[QB+:POOL_QUEUES]),
+        .o_head_write   (head_write[QB+:POOL_QUEUES]),
+        .o_head_hold    (head_hold[QB+:POOL_QUEUES]),
+        .o_head_same    (head_same[QB+:POOL_QUEUES]),
+        .o_count        (queue_count[QB+:POOL_QUEUES]),
+        .o_keep_valid   (keep_valid[QB+:POOL_QUEUES]),
+        .o_keep_slot    (keep_slot[QB+:POOL_QUEUES]),
+        .o_keep_sc      (keep_sc[QB+:POOL_QUEUES]),
+        .o_keep_write   (keep_write[QB+:POOL_QUEUES]),
+        .o_keep_hold    (keep_hold[QB+:POOL_QUEUES]),
+        .o_keep_same    (keep_same[QB+:POOL_QUEUES]),
+        .o_next_valid   (next_valid[QB+:POOL_QUEUES]),
+        .o_next_slot    (next_slot[QB+:POOL_QUEUES]),
+        .o_next_sc      (next_sc[QB+:POOL_QUEUES]),
+        .o_next_write   (next_write[QB+:POOL_QUEUES]),
+        .o_next_hold    (next_hold[QB+:POOL_QUEUES]),
+        .o_next_same    (next_same[QB+:POOL_QUEUES]),
         .o_empty        (pool_empty[pool]),
-        .i_pop          (pop[pool*POOL_QUEUES+:POOL_QUEUES]),
+        .i_pop          (pop[QB+:POOL_QUEUES]),
         .o_header       (pool_header[pool]),
         .i_release_valid(release_valid[pool]),
         .i_release_slot (release_slot),
@@ -200,6 +234,7 @@ module epm_qos
   // Queue q belongs to host q/2, class q%2. A direct pool is one host on one
   // lane, and the switched pool's slot index carries the lane in its top bit.
   logic [QUEUES-1:0][POOL_W-1:0] queue_pool;
+  logic [QUEUES-1:0]             queue_flush;
 
   for (genvar q = 0; q < QUEUES; q++) begin : g_queue_map
     if (SWITCHED) begin : g_switched
@@ -207,6 +242,7 @@ module epm_qos
     end else begin : g_direct
       assign queue_pool[q] = POOL_W'(q >> 1);
     end
+    assign queue_flush[q] = pool_flush[queue_pool[q]];
   end
 
   // ---- Last write of each queue ----
@@ -253,111 +289,11 @@ module epm_qos
     end
   end
 
-  // ---- Background queues ----
-  localparam int CLEAR_W = $bits(epm_dec_req_t) + 1;
-  localparam int SCRUB_W = $bits(epm_dec_req_t) + LINE_BITS;
-
-  logic         [        2:0] unused_clear_count;
-  logic         [        1:0] unused_scrub_count;
-  logic                       clear_push;
-  logic                       clear_pop;
-  logic                       clear_full;
-  logic                       clear_empty;
-  logic         [CLEAR_W-1:0] clear_head;
-  epm_dec_req_t               clear_req;
-  logic                       clear_head_demand;
-  logic         [        2:0] clear_demands_r;
-  logic                       scrub_push;
-  logic                       scrub_pop;
-  logic                       scrub_full;
-  logic                       scrub_empty;
-  logic         [SCRUB_W-1:0] scrub_head;
-  epm_dec_req_t               scrub_req;
-  epm_line_t                  scrub_data;
-
-  assign o_clr_ready   = !clear_full;
-  assign clear_push    = i_clr_valid && !clear_full;
-  assign o_scrub_ready = !scrub_full;
-  assign scrub_push    = i_scrub_valid && !scrub_full;
-
-  epm_fifo #(
-      .WIDTH(CLEAR_W),
-      .DEPTH(4)
-  ) u_clear_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (clear_push),
-      .i_data ({i_clr_demand, i_clr_req}),
-      .o_full (clear_full),
-      .i_pop  (clear_pop),
-      .o_data (clear_head),
-      .o_empty(clear_empty),
-      .o_count(unused_clear_count)
-  );
-
-  assign {clear_head_demand, clear_req} = clear_head;
-
-  // Demand entries behind the head lift the whole queue
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      clear_demands_r <= '0;
-    end else begin
-      clear_demands_r <= clear_demands_r + 3'(clear_push && i_clr_demand) -
-          3'(clear_pop && clear_head_demand);
-    end
-  end
-
-  epm_fifo #(
-      .WIDTH(SCRUB_W),
-      .DEPTH(2)
-  ) u_scrub_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (scrub_push),
-      .i_data ({i_scrub_req, i_scrub_data}),
-      .o_full (scrub_full),
-      .i_pop  (scrub_pop),
-      .o_data (scrub_head),
-      .o_empty(scrub_empty),
-      .o_count(unused_scrub_count)
-  );
-
-  assign {scrub_req, scrub_data} = scrub_head;
-
-  // ---- Minimum rates ----
-  logic [1:0]                 grant_background;
-  logic [1:0]                 background_waiting;
-  logic [1:0][RATE_ACC_W-1:0] rate_acc_r;
-  logic [1:0][          15:0] min_rate;
-  logic [1:0]                 behind;
-
-  assign min_rate           = {i_qos_global.scrub_min_rate, i_qos_global.clear_min_rate};
-  assign background_waiting = {!scrub_empty, !clear_empty};
-
-  for (genvar source = 0; source < 2; source++) begin : g_rate
-    logic [RATE_ACC_W:0] gained;
-    logic [RATE_ACC_W:0] paid;
-
-    assign gained = {1'b0, rate_acc_r[source]} +
-        (background_waiting[source] ? (RATE_ACC_W + 1)'(min_rate[source]) : '0);
-    assign paid = gained - (RATE_ACC_W + 1)'(RATE_GRANT);
-    assign behind[source] = (rate_acc_r[source] >= RATE_GRANT);
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        rate_acc_r[source] <= '0;
-      end else if (grant_background[source]) begin
-        rate_acc_r[source] <= paid[RATE_ACC_W] ? '0 :
-            (paid >= (RATE_ACC_W + 1)'(RATE_CAP)) ? RATE_CAP : paid[RATE_ACC_W-1:0];
-      end else begin
-        rate_acc_r[source] <= (gained >= (RATE_ACC_W + 1)'(RATE_CAP)) ? RATE_CAP :
-            gained[RATE_ACC_W-1:0];
-      end
-    end
-  end
-
   // ---- Token buckets ----
   logic [NHOSTS-1:0] in_profile;
+  logic [NHOSTS-1:0] in_profile_nxt;
+  logic [NHOSTS-1:0] profile_one;
+  logic [NHOSTS-1:0] profile_two;
   logic [NHOSTS-1:0] consume;
 
   for (genvar host = 0; host < NHOSTS; host++) begin : g_bucket
@@ -367,124 +303,105 @@ module epm_qos
         .i_rate      (i_qos_host[host].token_rate),
         .i_depth     (i_qos_host[host].token_depth),
         .i_consume   (consume[host]),
-        .o_in_profile(in_profile[host])
+        .o_in_profile(in_profile[host]),
+        .o_next_one  (profile_one[host]),
+        .o_next_two  (profile_two[host])
     );
+
+    assign in_profile_nxt[host] = consume[host] ? profile_two[host] : profile_one[host];
   end
 
   // ---- Stage A, stage B and bypass registers ----
-  logic            [            1:0]                   fetch_valid_r;
-  logic            [            1:0]                   fetch_queue_grant_r;
-  logic            [            1:0]                   fetch_clear_r;
-  logic            [            1:0]                   fetch_scrub_r;
-  logic            [            1:0][     QUEUE_W-1:0] fetch_queue_r;
-  logic            [            1:0][      SLOT_W-1:0] fetch_slot_r;
-  logic            [            1:0][        SC_W-1:0] fetch_sc_r;
-  logic            [            1:0]                   fetch_write_r;
-  epm_dec_req_t                                        fetch_clear_req_r;
+  logic            [1:0]                   fetch_valid_r;
+  logic            [1:0]                   fetch_queue_grant_r;
+  logic            [1:0]                   fetch_flushed_r;
+  logic            [1:0]                   fetch_clear_r;
+  logic            [1:0]                   fetch_scrub_r;
+  logic            [1:0][     QUEUE_W-1:0] fetch_queue_r;
+  logic            [1:0][      SLOT_W-1:0] fetch_slot_r;
+  logic            [1:0][        SC_W-1:0] fetch_sc_r;
+  logic            [1:0]                   fetch_write_r;
+  epm_dec_req_t                            fetch_clear_req_r;
+  logic            [1:0]                   adm_valid_r;
+  epm_dec_req_t    [1:0]                   adm_req_r;
+  logic            [1:0][             1:0] adm_source_r;
+  logic            [1:0][LANE_INDEX_W-1:0] adm_lane_r;
+  epm_credit_evt_t [1:0]                   credit_r;
 
-  logic            [            1:0]                   adm_valid_r;
-  epm_dec_req_t    [            1:0]                   adm_req_r;
-  logic            [            1:0][             1:0] adm_source_r;
-  logic            [            1:0][LANE_INDEX_W-1:0] adm_lane_r;
-  epm_credit_evt_t [            1:0]                   credit_r;
-
-  // ---- Resource checks ----
-  // The free counts miss the grants now in the pool read cycle and in stage B,
-  // at most one of each per subchannel.
-  logic            [SUBCHANNELS-1:0]                   read_ok_lat;
-  logic            [SUBCHANNELS-1:0]                   read_ok_bw;
-  logic            [SUBCHANNELS-1:0]                   write_ok_lat;
-  logic            [SUBCHANNELS-1:0]                   write_ok_bw;
-  logic            [SUBCHANNELS-1:0]                   clear_idle_ok;
-
-  always_comb begin
-    for (int sc = 0; sc < SUBCHANNELS; sc++) begin
-      logic [FREE_W:0] read_busy;
-      logic [FREE_W:0] write_busy;
-
-      read_busy  = '0;
-      write_busy = '0;
-      for (int k = 0; k < 2; k++) begin
-        if (fetch_valid_r[k] && (int'(fetch_sc_r[k]) == sc)) begin
-          if (fetch_write_r[k]) begin
-            write_busy = write_busy + 1'b1;
-          end else begin
-            read_busy = read_busy + 1'b1;
-          end
-        end
-        if (adm_valid_r[k] && (int'(adm_req_r[k].sc) == sc)) begin
-          if (adm_req_r[k].is_write) begin
-            write_busy = write_busy + 1'b1;
-          end else begin
-            read_busy = read_busy + 1'b1;
-          end
-        end
-      end
-
-      read_ok_lat[sc] = ({1'b0, i_free_read[sc]} > read_busy);
-      read_ok_bw[sc] = ({1'b0, i_free_read[sc]} > read_busy + (FREE_W + 1)'(i_qos_global.rsv_read));
-      write_ok_lat[sc] = ({1'b0, i_free_write[sc]} > write_busy);
-      write_ok_bw[sc]  = ({1'b0, i_free_write[sc]} >
-                          write_busy + (FREE_W + 1)'(i_qos_global.rsv_write));
-
-      // No read anywhere on the subchannel and few writes
-      clear_idle_ok[sc] = (read_busy == '0) && (int'(i_free_read[sc]) == PART_ENTRIES) &&
-          ({1'b0, i_free_write[sc]} > write_busy + (FREE_W + 1)'(PART_ENTRIES - CLEAR_IDLE_WRITES)) &&
-          write_ok_bw[sc];
-    end
-  end
-
-  // ---- Outstanding reads ----
-  logic            [ NHOSTS-1:0][LIMIT_W-1:0] reads_r;
-  logic            [ NHOSTS-1:0][        3:0] retire_count_r;
-  logic            [ NHOSTS-1:0]              below_one_r;
-  logic            [ NHOSTS-1:0]              below_two_r;
-  logic            [ NHOSTS-1:0][        1:0] read_grants;
-  epm_retire_evt_t [RETIRES-1:0]              retire;
-  epm_retire_evt_t [        3:0]              kill_retire;
+  // ---- Tracker room and outstanding reads ----
+  // Grants in the pool read cycle and in stage B are not yet in the free
+  // counts, at most one of each per subchannel.
+  logic            [SUBCHANNELS-1:0][1:0] busy_read;
+  logic            [SUBCHANNELS-1:0][1:0] busy_write;
+  logic            [SUBCHANNELS-1:0]      grant_read_sc;
+  logic            [SUBCHANNELS-1:0]      grant_write_sc;
+  logic            [SUBCHANNELS-1:0]      read_ok_lat;
+  logic            [SUBCHANNELS-1:0]      read_ok_bw;
+  logic            [SUBCHANNELS-1:0]      read_ok_lat_nxt;
+  logic            [SUBCHANNELS-1:0]      read_ok_bw_nxt;
+  logic            [SUBCHANNELS-1:0]      write_ok_lat_nxt;
+  logic            [SUBCHANNELS-1:0]      write_ok_bw_nxt;
+  logic            [SUBCHANNELS-1:0]      clear_idle_ok_nxt;
+  logic            [     NHOSTS-1:0][1:0] read_grants;
+  logic            [     NHOSTS-1:0]      below_one;
+  logic            [     NHOSTS-1:0]      below_one_nxt;
+  logic            [     NHOSTS-1:0]      below_two_nxt;
+  logic            [     NHOSTS-1:0][LIMIT_W-1:0] read_limit;
+  epm_retire_evt_t [    RETIRES-1:0]      retire;
+  epm_retire_evt_t [            3:0]      kill_retire;
 
   assign retire = {kill_retire, i_trk_retire, i_port_retire};
 
-  for (genvar host = 0; host < NHOSTS; host++) begin : g_reads
-    logic [        3:0] retire_count;
-    logic [LIMIT_W-1:0] settled;
-    logic [LIMIT_W-1:0] limit;
-    logic [LIMIT_W+1:0] option       [3];
-
-    always_comb begin
-      retire_count = '0;
-      for (int e = 0; e < RETIRES; e++) begin
-        retire_count = retire_count + 4'(retire[e].valid && (int'(retire[e].host) == host));
-      end
-    end
-
-    assign settled = reads_r[host] - LIMIT_W'(retire_count_r[host]);
-    assign limit   = i_qos_host[host].read_limit;
-
-    // The three possible counts are compared before the grants are known
-    logic [2:0] option_below_one;
-    logic [2:0] option_below_two;
-
-    for (genvar inc = 0; inc < 3; inc++) begin : g_option
-      assign option[inc] = (LIMIT_W + 2)'(settled) + (LIMIT_W + 2)'(inc);
-      assign option_below_one[inc] = option[inc] < (LIMIT_W + 2)'(limit);
-      assign option_below_two[inc] = option[inc] + 1'b1 < (LIMIT_W + 2)'(limit);
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        reads_r[host]        <= '0;
-        retire_count_r[host] <= '0;
-        below_one_r[host]    <= 1'b0;
-        below_two_r[host]    <= 1'b0;
-      end else begin
-        reads_r[host]        <= LIMIT_W'(option[read_grants[host]]);
-        retire_count_r[host] <= retire_count;
-        below_one_r[host]    <= option_below_one[read_grants[host]];
-        below_two_r[host]    <= option_below_two[read_grants[host]];
+  always_comb begin
+    for (int sc = 0; sc < SUBCHANNELS; sc++) begin
+      busy_read[sc]  = '0;
+      busy_write[sc] = '0;
+      for (int k = 0; k < 2; k++) begin
+        if (fetch_valid_r[k] && (int'(fetch_sc_r[k]) == sc)) begin
+          busy_read[sc]  = busy_read[sc] + 2'(!fetch_write_r[k]);
+          busy_write[sc] = busy_write[sc] + 2'(fetch_write_r[k]);
+        end
+        if (adm_valid_r[k] && (int'(adm_req_r[k].sc) == sc)) begin
+          busy_read[sc]  = busy_read[sc] + 2'(!adm_req_r[k].is_write);
+          busy_write[sc] = busy_write[sc] + 2'(adm_req_r[k].is_write);
+        end
       end
     end
   end
+
+  for (genvar host = 0; host < NHOSTS; host++) begin : g_limit
+    assign read_limit[host] = i_qos_host[host].read_limit;
+  end
+
+  epm_qos_budget #(
+      .NHOSTS (NHOSTS),
+      .RETIRES(RETIRES),
+      .LIMIT_W(LIMIT_W)
+  ) u_budget (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_rsv_read         (i_qos_global.rsv_read),
+      .i_rsv_write        (i_qos_global.rsv_write),
+      .i_read_limit       (read_limit),
+      .i_free_read        (i_free_read),
+      .i_free_write       (i_free_write),
+      .i_busy_read        (busy_read),
+      .i_busy_write       (busy_write),
+      .i_grant_read       (grant_read_sc),
+      .i_grant_write      (grant_write_sc),
+      .o_read_ok_lat      (read_ok_lat),
+      .o_read_ok_bw       (read_ok_bw),
+      .o_read_ok_lat_nxt  (read_ok_lat_nxt),
+      .o_read_ok_bw_nxt   (read_ok_bw_nxt),
+      .o_write_ok_lat_nxt (write_ok_lat_nxt),
+      .o_write_ok_bw_nxt  (write_ok_bw_nxt),
+      .o_clear_idle_ok_nxt(clear_idle_ok_nxt),
+      .i_retire           (retire),
+      .i_read_grants      (read_grants),
+      .o_below_one        (below_one),
+      .o_below_one_nxt    (below_one_nxt),
+      .o_below_two_nxt    (below_two_nxt)
+  );
 
   // ---- Parked writes ----
   logic           [QUEUES-1:0]                               park_take;
@@ -493,7 +410,10 @@ module epm_qos
   logic           [QUEUES-1:0][    SLOT_W-1:0]               park_slot;
   logic           [QUEUES-1:0][      SC_W-1:0]               park_sc;
   logic           [QUEUES-1:0]                               park_grant;
-  logic           [QUEUES-1:0]                               head_same_line;
+  logic           [QUEUES-1:0]                               park_keep_valid;
+  logic           [QUEUES-1:0]                               park_keep_ready;
+  logic           [QUEUES-1:0][    SLOT_W-1:0]               park_keep_slot;
+  logic           [QUEUES-1:0][      SC_W-1:0]               park_keep_sc;
   epm_extent_id_t [NPOOLS-1:0][POOL_SLOTS-1:0]               slot_extent;
   logic           [NPOOLS-1:0][POOL_SLOTS-1:0][REGION_W-1:0] slot_region;
   logic           [NPOOLS-1:0][POOL_SLOTS-1:0]               slot_stale;
@@ -504,10 +424,6 @@ module epm_qos
       assign slot_region[pool][slot] = pool_header[pool][slot].region;
       assign slot_stale[pool][slot]  = pool_header[pool][slot].stale;
     end
-  end
-
-  for (genvar q = 0; q < QUEUES; q++) begin : g_head_line
-    assign head_same_line[q] = pool_header[queue_pool[q]][head_slot[q]].same_line;
   end
 
   epm_qos_hold #(
@@ -535,102 +451,99 @@ module epm_qos
       .o_park_ready  (park_ready),
       .o_park_slot   (park_slot),
       .o_park_sc     (park_sc),
-      .i_park_grant  (park_grant)
+      .i_park_grant  (park_grant),
+      .o_keep_valid  (park_keep_valid),
+      .o_keep_ready  (park_keep_ready),
+      .o_keep_slot   (park_keep_slot),
+      .o_keep_sc     (park_keep_sc)
   );
 
-  // ---- Presented requests ----
-  // A released park goes ahead of its queue head. While the park is full, the
-  // head may go only when it is a read of another line.
-  logic [QUEUES-1:0]             pres_valid;
-  logic [QUEUES-1:0][SLOT_W-1:0] pres_slot;
-  logic [QUEUES-1:0][  SC_W-1:0] pres_sc;
-  logic [QUEUES-1:0]             pres_write;
+  // ---- Request vectors ----
+  logic         [REQUESTERS-1:0]              granted;
+  logic         [REQUESTERS-1:0]              req_valid;
+  logic         [REQUESTERS-1:0][   SC_W-1:0] req_sc;
+  logic         [REQUESTERS-1:0][LEVEL_W-1:0] req_level;
+  logic         [REQUESTERS-1:0]              req_write;
+  logic         [REQUESTERS-1:0]              req_pool_write;
+  logic         [REQUESTERS-1:0][ LANE_W-1:0] req_lane;
+  logic         [    QUEUES-1:0][ SLOT_W-1:0] req_slot;
+  logic                                       scrub_fetch;
+  logic                                       scrub_pop;
+  epm_dec_req_t                               clear_req;
+  logic                                       clear_empty;
+  epm_dec_req_t                               scrub_req;
+  epm_line_t                                  scrub_data;
+  logic                                       scrub_empty;
+  logic         [    NHOSTS-1:0]              cap_mode_nxt;
 
-  always_comb begin
-    for (int q = 0; q < QUEUES; q++) begin
-      if (park_ready[q]) begin
-        pres_valid[q] = 1'b1;
-        pres_slot[q]  = park_slot[q];
-        pres_sc[q]    = park_sc[q];
-        pres_write[q] = 1'b1;
-      end else begin
-        pres_valid[q] = head_valid[q] && !head_hold[q] &&
-            !(park_valid[q] && (head_write[q] || head_same_line[q]));
-        pres_slot[q] = head_slot[q];
-        pres_sc[q] = head_sc[q];
-        pres_write[q] = head_write[q];
-      end
-    end
+  for (genvar host = 0; host < NHOSTS; host++) begin : g_cap_mode
+    assign cap_mode_nxt[host] = i_qos_host[host].cap_mode;
   end
 
-  // ---- Requester summaries ----
-  logic [REQUESTERS-1:0]              req_valid;
-  logic [REQUESTERS-1:0][   SC_W-1:0] req_sc;
-  logic [REQUESTERS-1:0][LEVEL_W-1:0] req_level;
-  logic [REQUESTERS-1:0]              req_pool_write;
-  logic [REQUESTERS-1:0][ LANE_W-1:0] req_lane;
-  logic                               scrub_busy;
+  assign scrub_fetch = (fetch_valid_r & fetch_scrub_r) != '0;
 
-  // A scrub entry leaves its queue at stage B, so only one is in flight
-  assign scrub_busy = ((fetch_valid_r & fetch_scrub_r) != '0) || scrub_pop;
-
-  always_comb begin
-    for (int q = 0; q < QUEUES; q++) begin
-      int   host;
-      logic lat;
-      logic resources;
-      logic limit_ok;
-      logic sibling_read;
-
-      host         = q >> 1;
-      lat          = q[0];
-      sibling_read = pres_valid[q^1] && !pres_write[q^1];
-
-      if (pres_write[q]) begin
-        resources = lat ? write_ok_lat[pres_sc[q]] : write_ok_bw[pres_sc[q]];
-        limit_ok  = 1'b1;
-      end else begin
-        resources = lat ? read_ok_lat[pres_sc[q]] : read_ok_bw[pres_sc[q]];
-        limit_ok  = (lat || !sibling_read) ? below_one_r[host] : below_two_r[host];
-      end
-
-      req_valid[q] = pres_valid[q] && resources && limit_ok && !pool_flush[queue_pool[q]];
-      if (lat) begin
-        req_level[q] = LEVEL_W'(LEVEL_LAT);
-      end else if (in_profile[host]) begin
-        req_level[q] = LEVEL_W'(LEVEL_IN);
-      end else begin
-        req_level[q] = LEVEL_W'(LEVEL_OUT);
-        if (i_qos_host[host].cap_mode) begin
-          req_valid[q] = 1'b0;
-        end
-      end
-      req_sc[q]         = pres_sc[q];
-      req_pool_write[q] = pres_write[q];
-      req_lane[q]       = SWITCHED ? epm_lane_t'(pres_slot[q][SLOT_W-1]) : epm_lane_t'(q >> 1);
-    end
-
-    req_sc[CLEAR_REQ]         = clear_req.sc;
-    req_pool_write[CLEAR_REQ] = 1'b0;
-    req_lane[CLEAR_REQ]       = '0;
-    if ((clear_demands_r != '0) || i_clr_demand_busy) begin
-      req_valid[CLEAR_REQ] = !clear_empty && write_ok_bw[clear_req.sc];
-      req_level[CLEAR_REQ] = LEVEL_W'(LEVEL_DEMAND);
-    end else if (behind[0]) begin
-      req_valid[CLEAR_REQ] = !clear_empty && write_ok_bw[clear_req.sc];
-      req_level[CLEAR_REQ] = LEVEL_W'(LEVEL_RAISED);
-    end else begin
-      req_valid[CLEAR_REQ] = !clear_empty && clear_idle_ok[clear_req.sc];
-      req_level[CLEAR_REQ] = LEVEL_W'(LEVEL_CLEAR);
-    end
-
-    req_valid[SCRUB_REQ] = !scrub_empty && !scrub_busy &&
-        (scrub_req.is_write ? write_ok_bw[scrub_req.sc] : read_ok_bw[scrub_req.sc]);
-    req_sc[SCRUB_REQ] = scrub_req.sc;
-    req_pool_write[SCRUB_REQ] = 1'b0;
-    req_lane[SCRUB_REQ] = '0;
-    req_level[SCRUB_REQ] = behind[1] ? LEVEL_W'(LEVEL_RAISED) : LEVEL_W'(LEVEL_SCRUB);
-  end
+  epm_qos_request #(
+      .NHOSTS  (NHOSTS),
+      .SWITCHED(SWITCHED),
+      .SLOT_W  (SLOT_W),
+      .LEVEL_W (LEVEL_W)
+  ) u_request (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_granted        (granted),
+      .i_keep_valid     (keep_valid),
+      .i_keep_slot      (keep_slot),
+      .i_keep_sc        (keep_sc),
+      .i_keep_write     (keep_write),
+      .i_keep_hold      (keep_hold),
+      .i_keep_same      (keep_same),
+      .i_next_valid     (next_valid),
+      .i_next_slot      (next_slot),
+      .i_next_sc        (next_sc),
+      .i_next_write     (next_write),
+      .i_next_hold      (next_hold),
+      .i_next_same      (next_same),
+      .i_park_ready     (park_ready),
+      .i_park_take      (park_take),
+      .i_park_keep_valid(park_keep_valid),
+      .i_park_keep_ready(park_keep_ready),
+      .i_park_keep_slot (park_keep_slot),
+      .i_park_keep_sc   (park_keep_sc),
+      .i_read_ok_lat    (read_ok_lat_nxt),
+      .i_read_ok_bw     (read_ok_bw_nxt),
+      .i_write_ok_lat   (write_ok_lat_nxt),
+      .i_write_ok_bw    (write_ok_bw_nxt),
+      .i_clear_idle_ok  (clear_idle_ok_nxt),
+      .i_below_one      (below_one_nxt),
+      .i_below_two      (below_two_nxt),
+      .i_in_profile     (in_profile_nxt),
+      .i_cap_mode       (cap_mode_nxt),
+      .i_clr_valid      (i_clr_valid),
+      .i_clr_req        (i_clr_req),
+      .i_clr_demand     (i_clr_demand),
+      .i_clr_demand_busy(i_clr_demand_busy),
+      .o_clr_ready      (o_clr_ready),
+      .i_scrub_valid    (i_scrub_valid),
+      .i_scrub_req      (i_scrub_req),
+      .i_scrub_data     (i_scrub_data),
+      .o_scrub_ready    (o_scrub_ready),
+      .i_scrub_fetch    (scrub_fetch),
+      .i_scrub_pop      (scrub_pop),
+      .i_clear_min_rate (clear_min_rate_r),
+      .i_scrub_min_rate (scrub_min_rate_r),
+      .o_clear_req      (clear_req),
+      .o_clear_empty    (clear_empty),
+      .o_scrub_req      (scrub_req),
+      .o_scrub_data     (scrub_data),
+      .o_scrub_empty    (scrub_empty),
+      .o_valid          (req_valid),
+      .o_sc             (req_sc),
+      .o_level          (req_level),
+      .o_write          (req_write),
+      .o_pool_write     (req_pool_write),
+      .o_lane           (req_lane),
+      .o_slot           (req_slot)
+  );
 
   // ---- Stage A arbitration ----
   logic [1:0][REQUESTERS-1:0] grant;
@@ -657,43 +570,42 @@ module epm_qos
   logic [1:0][   SC_W-1:0] grant_sc;
   logic [1:0]              grant_write;
   logic [1:0]              grant_is_queue;
+  logic [1:0]              grant_flushed;
+
+  assign granted = grant[0] | grant[1];
 
   always_comb begin
     for (int k = 0; k < 2; k++) begin
-      grant_queue[k] = '0;
-      grant_slot[k]  = '0;
-      grant_sc[k]    = '0;
-      grant_write[k] = 1'b0;
-      for (int q = 0; q < QUEUES; q++) begin
-        if (grant[k][q]) begin
-          grant_queue[k] = QUEUE_W'(q);
-          grant_slot[k]  = pres_slot[q];
-          grant_sc[k]    = pres_sc[q];
-          grant_write[k] = pres_write[q];
+      grant_queue[k]   = '0;
+      grant_slot[k]    = '0;
+      grant_sc[k]      = '0;
+      grant_write[k]   = 1'b0;
+      grant_flushed[k] = 1'b0;
+      for (int r = 0; r < REQUESTERS; r++) begin
+        if (grant[k][r]) begin
+          grant_sc[k]    = req_sc[r];
+          grant_write[k] = req_write[r];
         end
       end
-      if (grant[k][CLEAR_REQ]) begin
-        grant_sc[k]    = clear_req.sc;
-        grant_write[k] = 1'b1;
-      end
-      if (grant[k][SCRUB_REQ]) begin
-        grant_sc[k]    = scrub_req.sc;
-        grant_write[k] = scrub_req.is_write;
+      for (int q = 0; q < QUEUES; q++) begin
+        if (grant[k][q]) begin
+          grant_queue[k]   = QUEUE_W'(q);
+          grant_slot[k]    = req_slot[q];
+          grant_flushed[k] = queue_flush[q];
+        end
       end
       grant_is_queue[k] = (grant[k][QUEUES-1:0] != '0);
     end
   end
 
-  assign park_grant = (grant[0][QUEUES-1:0] | grant[1][QUEUES-1:0]) & park_ready;
-  assign pop = ((grant[0][QUEUES-1:0] | grant[1][QUEUES-1:0]) & ~park_ready) | park_take;
-  assign clear_pop = grant[0][CLEAR_REQ] || grant[1][CLEAR_REQ];
-  assign grant_background[0] = clear_pop;
-  assign grant_background[1] = grant[0][SCRUB_REQ] || grant[1][SCRUB_REQ];
+  assign park_grant = granted[QUEUES-1:0] & park_ready;
+  assign pop        = (granted[QUEUES-1:0] & ~park_ready) | park_take;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fetch_valid_r       <= '0;
       fetch_queue_grant_r <= '0;
+      fetch_flushed_r     <= '0;
       fetch_clear_r       <= '0;
       fetch_scrub_r       <= '0;
       fetch_queue_r       <= '0;
@@ -704,6 +616,7 @@ module epm_qos
     end else begin
       fetch_valid_r       <= grant_valid;
       fetch_queue_grant_r <= grant_is_queue;
+      fetch_flushed_r     <= grant_flushed;
       fetch_clear_r       <= {grant[1][CLEAR_REQ], grant[0][CLEAR_REQ]};
       fetch_scrub_r       <= {grant[1][SCRUB_REQ], grant[0][SCRUB_REQ]};
       fetch_queue_r       <= grant_queue;
@@ -716,7 +629,8 @@ module epm_qos
 
   // ---- Pool read cycle ----
   // The granted slot's header and write data are read here, and the slot is
-  // freed at the end of the cycle.
+  // freed at the end of the cycle. A grant made in the cycle its port was
+  // flushed is dropped here, and its slot was already freed by the flush.
   epm_dec_req_t    [1:0]                   fetch_req;
   logic            [1:0]                   fetch_kill;
   epm_lane_t       [1:0]                   fetch_lane;
@@ -743,7 +657,8 @@ module epm_qos
       epm_dec_req_t header;
 
       header = pool_header[fetch_pool[k]][fetch_slot_r[k]];
-      fetch_kill[k] = fetch_valid_r[k] && fetch_queue_grant_r[k] && lane_flush[fetch_lane_index[k]];
+      fetch_kill[k] = fetch_valid_r[k] && fetch_queue_grant_r[k] &&
+          (lane_flush[fetch_lane_index[k]] || fetch_flushed_r[k]);
 
       fetch_req[k] = header;
       fetch_req[k].source = SRC_HOST;
@@ -765,7 +680,7 @@ module epm_qos
       fetch_credit[k].host  = fetch_req[k].host;
       fetch_credit[k].cls   = fetch_req[k].cls;
 
-      if (fetch_valid_r[k] && fetch_queue_grant_r[k]) begin
+      if (fetch_valid_r[k] && fetch_queue_grant_r[k] && !fetch_flushed_r[k]) begin
         release_valid[fetch_pool[k]][k] = 1'b1;
         if (fetch_write_r[k] && !fetch_kill[k]) begin
           ram_rd_en[fetch_lane_index[k]]    = 1'b1;
@@ -778,7 +693,8 @@ module epm_qos
   // ---- Bypass ----
   // A read that reaches an idle unit goes to stage B in the next cycle. Only
   // reads take this path, because writes have no latency target and would need
-  // a line register.
+  // a line register. An idle unit has no request vector set, so stage A grants
+  // nothing in a bypass cycle.
   logic                            unit_empty;
   logic         [      NLANES-1:0] bypass_ok;
   logic         [      NLANES-1:0] bypass_lat;
@@ -801,8 +717,7 @@ module epm_qos
       bypass_ok[lane] = unit_empty && i_req_valid[lane] && !arrive_req[lane].is_write &&
           !lane_flush[lane] && (host < NHOSTS) &&
           (lat ? read_ok_lat[arrive_req[lane].sc] : read_ok_bw[arrive_req[lane].sc]) &&
-          below_one_r[host] &&
-          (lat || in_profile[host] || !i_qos_host[host].cap_mode);
+          below_one[host] && (lat || in_profile[host] || !cap_mode_r[host]);
       bypass_lat[lane] = bypass_ok[lane] && lat;
     end
 
@@ -839,18 +754,16 @@ module epm_qos
     end
   end
 
-  // ---- Host accounting ----
+  // ---- Host and subchannel accounting ----
   always_comb begin
     read_grants = '0;
     consume     = '0;
-    for (int k = 0; k < 2; k++) begin
-      for (int q = 0; q < QUEUES; q++) begin
-        if (grant[k][q] && !pres_write[q]) begin
-          read_grants[q>>1] = read_grants[q>>1] + 2'd1;
-        end
-        if (grant[k][q] && !q[0] && in_profile[q>>1]) begin
-          consume[q>>1] = 1'b1;
-        end
+    for (int q = 0; q < QUEUES; q++) begin
+      if (granted[q] && !req_write[q]) begin
+        read_grants[q>>1] = read_grants[q>>1] + 2'd1;
+      end
+      if (granted[q] && !q[0] && in_profile[q>>1]) begin
+        consume[q>>1] = 1'b1;
       end
     end
     if (bypass_go) begin
@@ -858,6 +771,18 @@ module epm_qos
       if ((bypass_req.cls == CLASS_BW) && in_profile[bypass_host]) begin
         consume[bypass_host] = 1'b1;
       end
+    end
+
+    grant_read_sc  = '0;
+    grant_write_sc = '0;
+    for (int k = 0; k < 2; k++) begin
+      if (grant_valid[k]) begin
+        grant_read_sc[grant_sc[k]]  = !grant_write[k];
+        grant_write_sc[grant_sc[k]] = grant_write[k];
+      end
+    end
+    if (bypass_go) begin
+      grant_read_sc[bypass_req.sc] = 1'b1;
     end
   end
 
@@ -961,24 +886,15 @@ module epm_qos
 
     a_adm_read_entry :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_adm_valid[k] && !o_adm_req[k].is_write |->
-        i_free_read[o_adm_req[k].sc] > (ENTRY_W + 1)'(adm_lat[k] ? 0 : i_qos_global.rsv_read) ||
-        !$stable(
-        i_qos_global.rsv_read
-    ) || !$past(
-        $stable(i_qos_global.rsv_read)
-    ))
+      o_adm_valid[k] && !o_adm_req[k].is_write && $stable(rsv_read_r) && $past($stable(rsv_read_r))
+      |-> i_free_read[o_adm_req[k].sc] > (ENTRY_W + 1)'(adm_lat[k] ? 0 : rsv_read_r))
     else $error("epm_qos: read admitted without a free read entry");
 
     a_adm_write_entry :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_adm_valid[k] && o_adm_req[k].is_write |->
-        i_free_write[o_adm_req[k].sc] > (ENTRY_W + 1)'(adm_lat[k] ? 0 : i_qos_global.rsv_write) ||
-        !$stable(
-        i_qos_global.rsv_write
-    ) || !$past(
-        $stable(i_qos_global.rsv_write)
-    ))
+      o_adm_valid[k] && o_adm_req[k].is_write && $stable(rsv_write_r) &&
+        $past($stable(rsv_write_r))
+      |-> i_free_write[o_adm_req[k].sc] > (ENTRY_W + 1)'(adm_lat[k] ? 0 : rsv_write_r))
     else $error("epm_qos: write admitted without a free write entry");
 
     a_credit_host_grant :
@@ -999,6 +915,33 @@ module epm_qos
     else $error("epm_qos: clear grant %0d is not a zero write", k);
   end
 
+  // The registered vectors must show exactly the state of their own cycle
+  for (genvar q = 0; q < QUEUES; q++) begin : g_vector_checks
+    a_vector_head :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      req_valid[q] && !park_ready[q] |-> head_valid[q] && !head_hold[q] &&
+        req_slot[q] == head_slot[q] && req_sc[q] == head_sc[q] && req_write[q] == head_write[q] &&
+        !(park_valid[q] && (head_write[q] || head_same[q])))
+    else $error("epm_qos: request vector of queue %0d differs from its head", q);
+
+    a_vector_park :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      req_valid[q] && park_ready[q] |-> req_slot[q] == park_slot[q] && req_sc[q] == park_sc[q] &&
+        req_write[q])
+    else $error("epm_qos: request vector of queue %0d differs from its park", q);
+  end
+
+  a_vector_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    req_valid[CLEAR_REQ] |-> !clear_empty && req_sc[CLEAR_REQ] == clear_req.sc)
+  else $error("epm_qos: clear request vector differs from the clear queue head");
+
+  a_vector_scrub :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    req_valid[SCRUB_REQ] |-> !scrub_empty && !scrub_fetch && !scrub_pop &&
+      req_sc[SCRUB_REQ] == scrub_req.sc)
+  else $error("epm_qos: scrub request vector differs from the scrub queue head");
+
   a_two_grants_two_subchannels :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     &o_adm_valid |-> o_adm_req[0].sc != o_adm_req[1].sc)
@@ -1009,24 +952,10 @@ module epm_qos
     &(fetch_valid_r & fetch_queue_grant_r & fetch_write_r) |-> fetch_lane[0] != fetch_lane[1])
   else $error("epm_qos: two pool writes from one bank");
 
-  a_one_clear_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(grant[0][CLEAR_REQ] && grant[1][CLEAR_REQ]))
-  else $error("epm_qos: two clear grants in a cycle");
-
   a_bypass_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     bypass_go |-> unit_empty && grant_valid == '0)
   else $error("epm_qos: bypass while the unit holds requests");
-
-
-  for (genvar host = 0; host < NHOSTS; host++) begin : g_host_checks
-    a_reads_no_underflow :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      reads_r[host] >= LIMIT_W'(retire_count_r[host]))
-    else $error("epm_qos: host %0d retired more reads than it was granted", host);
-  end
-
 `endif
 
 endmodule

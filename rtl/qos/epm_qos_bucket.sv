@@ -8,7 +8,9 @@ module epm_qos_bucket (
     input  logic [15:0] i_rate,
     input  logic [15:0] i_depth,
     input  logic        i_consume,
-    output logic        o_in_profile
+    output logic        o_in_profile,
+    output logic        o_next_one,
+    output logic        o_next_two
 );
 
   // Tokens are kept in 1/256 line, one spare bit above the depth for the add
@@ -79,13 +81,17 @@ module epm_qos_bucket (
     end else begin
       consume_r   <= i_consume;
       tokens_r    <= tokens_nxt;
-      one_line_r  <= (tokens_nxt[TOKEN_W-1:FRACTION_W] != '0);
-      two_lines_r <= (tokens_nxt[TOKEN_W-1:FRACTION_W+1] != '0);
+      one_line_r  <= o_next_one;
+      two_lines_r <= o_next_two;
     end
   end
 
   // The grant of the previous cycle is not yet in tokens_r
   assign o_in_profile = consume_r ? two_lines_r : one_line_r;
+
+  // Profile of the next cycle, before this cycle's grant is known
+  assign o_next_one   = (tokens_nxt[TOKEN_W-1:FRACTION_W] != '0);
+  assign o_next_two   = (tokens_nxt[TOKEN_W-1:FRACTION_W+1] != '0);
 
   // ---- Assertions ----
 `ifndef SYNTHESIS

@@ -40,7 +40,13 @@ module epm_qos_hold
     output logic [QUEUES-1:0]             o_park_ready,
     output logic [QUEUES-1:0][SLOT_W-1:0] o_park_slot,
     output logic [QUEUES-1:0][  SC_W-1:0] o_park_sc,
-    input  logic [QUEUES-1:0]             i_park_grant
+    input  logic [QUEUES-1:0]             i_park_grant,
+
+    // Parks of the next cycle when not granted
+    output logic [QUEUES-1:0]             o_keep_valid,
+    output logic [QUEUES-1:0]             o_keep_ready,
+    output logic [QUEUES-1:0][SLOT_W-1:0] o_keep_slot,
+    output logic [QUEUES-1:0][  SC_W-1:0] o_keep_sc
 );
 
   // Cycles a demand stays raised before the next waiting park is shown
@@ -173,6 +179,14 @@ module epm_qos_hold
         park_ready_r[q] <= 1'b1;
       end
     end
+  end
+
+  for (genvar q = 0; q < QUEUES; q++) begin : g_keep
+    assign o_keep_valid[q] = !queue_flush[q] && (o_park_take[q] || park_valid_r[q]);
+    assign o_keep_ready[q] = !queue_flush[q] && !o_park_take[q] &&
+        (park_ready_r[q] || park_release[q]);
+    assign o_keep_slot[q] = o_park_take[q] ? i_head_slot[q] : park_slot_r[q];
+    assign o_keep_sc[q] = o_park_take[q] ? i_head_sc[q] : park_sc_r[q];
   end
 
   assign o_park_valid    = park_valid_r;

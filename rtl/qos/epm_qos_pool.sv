@@ -34,7 +34,22 @@ module epm_qos_pool
     output logic [QUEUES-1:0][   SC_W-1:0] o_head_sc,
     output logic [QUEUES-1:0]              o_head_write,
     output logic [QUEUES-1:0]              o_head_hold,
+    output logic [QUEUES-1:0]              o_head_same,
     output logic [QUEUES-1:0][COUNT_W-1:0] o_count,
+
+    // Heads of the next cycle, kept or popped
+    output logic [QUEUES-1:0]             o_keep_valid,
+    output logic [QUEUES-1:0][SLOT_W-1:0] o_keep_slot,
+    output logic [QUEUES-1:0][  SC_W-1:0] o_keep_sc,
+    output logic [QUEUES-1:0]             o_keep_write,
+    output logic [QUEUES-1:0]             o_keep_hold,
+    output logic [QUEUES-1:0]             o_keep_same,
+    output logic [QUEUES-1:0]             o_next_valid,
+    output logic [QUEUES-1:0][SLOT_W-1:0] o_next_slot,
+    output logic [QUEUES-1:0][  SC_W-1:0] o_next_sc,
+    output logic [QUEUES-1:0]             o_next_write,
+    output logic [QUEUES-1:0]             o_next_hold,
+    output logic [QUEUES-1:0]             o_next_same,
     output logic                           o_empty,
     input  logic [QUEUES-1:0]              i_pop,
 
@@ -50,6 +65,15 @@ module epm_qos_pool
 );
 
   localparam int QUEUE_W = (QUEUES > 1) ? $clog2(QUEUES) : 1;
+
+  typedef struct packed {
+    logic              valid;
+    logic [SLOT_W-1:0] slot;
+    logic [SC_W-1:0]   sc;
+    logic              write;
+    logic              hold;
+    logic              same;
+  } epm_qos_head_t;
 
   // ---- Slot numbering ----
   // The pool holds BANK_SLOTS messages, whichever lanes they arrive on. Each
@@ -160,22 +184,24 @@ module epm_qos_pool
   end
 
   // ---- Links ----
-  // Each entry holds the slot and the head summary of the slot queued behind
-  // it, so a pop loads the next head summary without a second lookup.
-  logic [SLOT_W-1:0]              link_slot_r  [BANK_SLOTS];
-  logic [  SC_W-1:0]              link_sc_r    [BANK_SLOTS];
-  logic                           link_write_r [BANK_SLOTS];
-  logic                           link_hold_r  [BANK_SLOTS];
+  // Each entry holds the summary of the slot queued behind it, so a pop loads
+  // the next head summary without a second lookup.
+  epm_qos_head_t                 link_r      [BANK_SLOTS];
+  logic          [ LANES-1:0]    link_we;
+  logic          [ LANES-1:0][SLOT_W-1:0] link_addr;
+  epm_qos_head_t [ LANES-1:0]    arrive_head;
+  epm_qos_head_t [QUEUES-1:0]    head_r;
+  logic          [QUEUES-1:0][SLOT_W-1:0] tail_r;
+  logic          [QUEUES-1:0][COUNT_W-1:0] count_r;
 
-  logic [ LANES-1:0]              link_we;
-  logic [ LANES-1:0][ SLOT_W-1:0] link_addr;
-
-  logic [QUEUES-1:0][ SLOT_W-1:0] head_slot_r;
-  logic [QUEUES-1:0][   SC_W-1:0] head_sc_r;
-  logic [QUEUES-1:0]              head_write_r;
-  logic [QUEUES-1:0]              head_hold_r;
-  logic [QUEUES-1:0][ SLOT_W-1:0] tail_r;
-  logic [QUEUES-1:0][COUNT_W-1:0] count_r;
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_arrive_head
+    assign arrive_head[lane].valid = 1'b1;
+    assign arrive_head[lane].slot  = arrive_slot[lane];
+    assign arrive_head[lane].sc    = i_req[lane].sc;
+    assign arrive_head[lane].write = i_req[lane].is_write;
+    assign arrive_head[lane].hold  = arrive_hold[lane];
+    assign arrive_head[lane].same  = i_req[lane].same_line;
+  end
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -193,38 +219,31 @@ module epm_qos_pool
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       if (link_we[lane]) begin
-        link_slot_r[entry_of(link_addr[lane])]  <= arrive_slot[lane];
-        link_sc_r[entry_of(link_addr[lane])]    <= i_req[lane].sc;
-        link_write_r[entry_of(link_addr[lane])] <= i_req[lane].is_write;
-        link_hold_r[entry_of(link_addr[lane])]  <= arrive_hold[lane];
+        link_r[entry_of(link_addr[lane])] <= arrive_head[lane];
       end
     end
   end
 
   // ---- Queues ----
-  logic [QUEUES-1:0][ SLOT_W-1:0] head_slot_nxt;
-  logic [QUEUES-1:0][   SC_W-1:0] head_sc_nxt;
-  logic [QUEUES-1:0]              head_write_nxt;
-  logic [QUEUES-1:0]              head_hold_nxt;
-  logic [QUEUES-1:0][ SLOT_W-1:0] tail_nxt;
-  logic [QUEUES-1:0][COUNT_W-1:0] count_nxt;
+  // Both possible heads of the next cycle are formed here, so that admission
+  // only selects one with its grant.
+  epm_qos_head_t [QUEUES-1:0]              keep;
+  epm_qos_head_t [QUEUES-1:0]              next;
+  epm_qos_head_t [QUEUES-1:0]              head_nxt;
+  logic          [QUEUES-1:0][ SLOT_W-1:0] tail_nxt;
+  logic          [QUEUES-1:0][COUNT_W-1:0] count_keep;
+  logic          [QUEUES-1:0][COUNT_W-1:0] count_next;
+  logic          [QUEUES-1:0][COUNT_W-1:0] count_nxt;
+  logic          [QUEUES-1:0]              pop;
 
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
-      logic              pop;
-      logic              refill;
-      logic              first_found;
-      logic [SLOT_W-1:0] first_slot;
-      logic [  SC_W-1:0] first_sc;
-      logic              first_write;
-      logic              first_hold;
-      logic [       1:0] pushes;
+      logic          first_found;
+      epm_qos_head_t first;
+      logic [1:0]    pushes;
 
       first_found = 1'b0;
-      first_slot  = '0;
-      first_sc    = '0;
-      first_write = 1'b0;
-      first_hold  = 1'b0;
+      first       = '0;
       pushes      = '0;
       tail_nxt[q] = tail_r[q];
 
@@ -232,37 +251,24 @@ module epm_qos_pool
         if (arrive[lane] && (int'(arrive_queue[lane]) == q)) begin
           if (!first_found) begin
             first_found = 1'b1;
-            first_slot  = arrive_slot[lane];
-            first_sc    = i_req[lane].sc;
-            first_write = i_req[lane].is_write;
-            first_hold  = arrive_hold[lane];
+            first       = arrive_head[lane];
           end
           tail_nxt[q] = arrive_slot[lane];
           pushes      = pushes + 2'd1;
         end
       end
 
-      pop    = i_pop[q] && (count_r[q] != '0);
-      refill = (count_r[q] == '0) || ((count_r[q] == COUNT_W'(1)) && pop);
+      count_keep[q] = count_r[q] + COUNT_W'(pushes);
+      count_next[q] = count_keep[q] - COUNT_W'(1);
 
-      head_slot_nxt[q]  = head_slot_r[q];
-      head_sc_nxt[q]    = head_sc_r[q];
-      head_write_nxt[q] = head_write_r[q];
-      head_hold_nxt[q]  = head_hold_r[q];
+      keep[q] = (count_r[q] == '0) ? first : head_r[q];
+      next[q] = (count_r[q] <= COUNT_W'(1)) ? first : link_r[entry_of(head_r[q].slot)];
+      keep[q].valid = !i_flush && (count_keep[q] != '0);
+      next[q].valid = !i_flush && (count_r[q] != '0) && (count_next[q] != '0);
 
-      if (pop && !refill) begin
-        head_slot_nxt[q]  = link_slot_r[entry_of(head_slot_r[q])];
-        head_sc_nxt[q]    = link_sc_r[entry_of(head_slot_r[q])];
-        head_write_nxt[q] = link_write_r[entry_of(head_slot_r[q])];
-        head_hold_nxt[q]  = link_hold_r[entry_of(head_slot_r[q])];
-      end else if (refill && first_found) begin
-        head_slot_nxt[q]  = first_slot;
-        head_sc_nxt[q]    = first_sc;
-        head_write_nxt[q] = first_write;
-        head_hold_nxt[q]  = first_hold;
-      end
-
-      count_nxt[q] = count_r[q] - COUNT_W'(pop) + COUNT_W'(pushes);
+      pop[q]         = i_pop[q] && (count_r[q] != '0);
+      head_nxt[q]    = pop[q] ? next[q] : keep[q];
+      count_nxt[q]   = pop[q] ? count_next[q] : count_keep[q];
       if (i_flush) begin
         count_nxt[q] = '0;
       end
@@ -271,32 +277,39 @@ module epm_qos_pool
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      head_slot_r  <= '0;
-      head_sc_r    <= '0;
-      head_write_r <= '0;
-      head_hold_r  <= '0;
-      tail_r       <= '0;
-      count_r      <= '0;
+      head_r  <= '0;
+      tail_r  <= '0;
+      count_r <= '0;
     end else begin
-      head_slot_r  <= head_slot_nxt;
-      head_sc_r    <= head_sc_nxt;
-      head_write_r <= head_write_nxt;
-      head_hold_r  <= head_hold_nxt;
-      tail_r       <= tail_nxt;
-      count_r      <= count_nxt;
+      head_r  <= head_nxt;
+      tail_r  <= tail_nxt;
+      count_r <= count_nxt;
     end
   end
 
   for (genvar q = 0; q < QUEUES; q++) begin : g_head
     assign o_head_valid[q] = (count_r[q] != '0);
+    assign o_head_slot[q]  = head_r[q].slot;
+    assign o_head_sc[q]    = head_r[q].sc;
+    assign o_head_write[q] = head_r[q].write;
+    assign o_head_hold[q]  = head_r[q].hold;
+    assign o_head_same[q]  = head_r[q].same;
+    assign o_keep_valid[q] = keep[q].valid;
+    assign o_keep_slot[q]  = keep[q].slot;
+    assign o_keep_sc[q]    = keep[q].sc;
+    assign o_keep_write[q] = keep[q].write;
+    assign o_keep_hold[q]  = keep[q].hold;
+    assign o_keep_same[q]  = keep[q].same;
+    assign o_next_valid[q] = next[q].valid;
+    assign o_next_slot[q]  = next[q].slot;
+    assign o_next_sc[q]    = next[q].sc;
+    assign o_next_write[q] = next[q].write;
+    assign o_next_hold[q]  = next[q].hold;
+    assign o_next_same[q]  = next[q].same;
   end
 
-  assign o_head_slot  = head_slot_r;
-  assign o_head_sc    = head_sc_r;
-  assign o_head_write = head_write_r;
-  assign o_head_hold  = head_hold_r;
-  assign o_count      = count_r;
-  assign o_empty      = (o_head_valid == '0);
+  assign o_count = count_r;
+  assign o_empty = (o_head_valid == '0);
 
   // ---- Write data ----
   for (genvar lane = 0; lane < LANES; lane++) begin : g_data

@@ -67,6 +67,10 @@ module tb_epm_clear_race
   logic            [     QUEUES-1:0]                                park_ready;
   logic            [     QUEUES-1:0][POOL_SLOT_W-1:0]               unused_park_slot;
   logic            [     QUEUES-1:0][       SC_W-1:0]               unused_park_sc;
+  logic            [     QUEUES-1:0]                                unused_keep_valid;
+  logic            [     QUEUES-1:0]                                unused_keep_ready;
+  logic            [     QUEUES-1:0][POOL_SLOT_W-1:0]               unused_keep_slot;
+  logic            [     QUEUES-1:0][       SC_W-1:0]               unused_keep_sc;
   logic            [     QUEUES-1:0]                                park_grant;
 
   assign engine_demand = use_hold ? hold_demand : tb_demand;
@@ -123,7 +127,11 @@ module tb_epm_clear_race
       .o_park_ready  (park_ready),
       .o_park_slot   (unused_park_slot),
       .o_park_sc     (unused_park_sc),
-      .i_park_grant  (park_grant)
+      .i_park_grant  (park_grant),
+      .o_keep_valid  (unused_keep_valid),
+      .o_keep_ready  (unused_keep_ready),
+      .o_keep_slot   (unused_keep_slot),
+      .o_keep_sc     (unused_keep_sc)
   );
 
   // ==========================================================================

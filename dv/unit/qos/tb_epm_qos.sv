@@ -473,14 +473,18 @@ module tb_epm_qos #(
     return count;
   endfunction
 
-  // Reservations seen by stage A, which runs up to two cycles before stage B
-  int rsv_read_seen [3];
-  int rsv_write_seen[3];
+  // Reservations seen by stage A. Its grant comes two cycles before stage B
+  // and uses the settings of the cycle before the grant, because they pass a
+  // register in the unit.
+  localparam int RSV_WINDOW = 4;
 
-  function automatic int min3(int values[3]);
+  int rsv_read_seen [RSV_WINDOW];
+  int rsv_write_seen[RSV_WINDOW];
+
+  function automatic int lowest_seen(int values[RSV_WINDOW]);
     int lowest;
     lowest = values[0];
-    for (int i = 1; i < 3; i++) if (values[i] < lowest) lowest = values[i];
+    for (int i = 1; i < RSV_WINDOW; i++) if (values[i] < lowest) lowest = values[i];
     return lowest;
   endfunction
 
@@ -488,7 +492,7 @@ module tb_epm_qos #(
     bit [1:0] host_write_lane_valid;
     int       host_write_lane       [2];
 
-    for (int i = 2; i > 0; i--) begin
+    for (int i = RSV_WINDOW - 1; i > 0; i--) begin
       rsv_read_seen[i]  = rsv_read_seen[i-1];
       rsv_write_seen[i] = rsv_write_seen[i-1];
     end
@@ -524,7 +528,7 @@ module tb_epm_qos #(
 
       // Resources reserved at stage A
       if (got.is_write) begin
-        if (free_model_write[sc] < 1 + (lat ? 0 : min3(rsv_write_seen))) begin
+        if (free_model_write[sc] < 1 + (lat ? 0 : lowest_seen(rsv_write_seen))) begin
           fail($sformatf(
                "write to subchannel %0d admitted with %0d free entries (rsv %p lat %0d src %0d k %0d)",
                sc,
@@ -537,7 +541,7 @@ module tb_epm_qos #(
         end
         free_model_write[sc]--;
       end else begin
-        if (free_model_read[sc] < 1 + (lat ? 0 : min3(rsv_read_seen))) begin
+        if (free_model_read[sc] < 1 + (lat ? 0 : lowest_seen(rsv_read_seen))) begin
           fail($sformatf(
                "read to subchannel %0d admitted with %0d free entries", sc, free_model_read[sc]));
         end
@@ -1175,10 +1179,13 @@ module tb_epm_qos #(
     wait (free_due.size() == 0);
     tracker_frozen = 1'b1;
     wait_cycles(2);
+    // The tracker's free counts fall only by admissions, which stage A counts
+    // itself, so the counts are lowered here while no request waits
     for (int sc = 0; sc < SC; sc++) begin
       free_model_read[sc]  = 0;
       free_model_write[sc] = 0;
     end
+    wait_cycles(2);
     traffic(100, 50, 30);
     wait_cycles(60);
     arrival_pct = 0;
