@@ -107,20 +107,29 @@ module epm_tb_probe
             !tb_direct.u_dut.u_core.u_qos.req_valid[q]) begin
           int sc;
           int host;
-          sc   = int'(tb_direct.u_dut.u_core.u_qos.pres_sc[q]);
-          host = q / 2;
-          if (!tb_direct.u_dut.u_core.u_qos.pres_valid[q]) begin
+          bit parked;
+          bit presented;
+          bit write;
+          parked    = tb_direct.u_dut.u_core.u_qos.park_ready[q];
+          sc        = int'(parked ? tb_direct.u_dut.u_core.u_qos.park_sc[q] :
+                                    tb_direct.u_dut.u_core.u_qos.head_sc[q]);
+          host      = q / 2;
+          write     = parked || tb_direct.u_dut.u_core.u_qos.head_write[q];
+          presented = parked || (!tb_direct.u_dut.u_core.u_qos.head_hold[q] &&
+              !(tb_direct.u_dut.u_core.u_qos.park_valid[q] &&
+                (tb_direct.u_dut.u_core.u_qos.head_write[q] || tb_direct.u_dut.u_core.u_qos.head_same[q])));
+          if (!presented) begin
             held++;
-          end else if (!tb_direct.u_dut.u_core.u_qos.pres_write[q] &&
+          end else if (!write &&
                        !(q % 2 ? tb_direct.u_dut.u_core.u_qos.read_ok_lat[sc] :
                                  tb_direct.u_dut.u_core.u_qos.read_ok_bw[sc])) begin
             no_entry++;
-          end else if (tb_direct.u_dut.u_core.u_qos.pres_write[q] &&
+          end else if (write &&
                        !(q % 2 ? tb_direct.u_dut.u_core.u_qos.write_ok_lat[sc] :
                                  tb_direct.u_dut.u_core.u_qos.write_ok_bw[sc])) begin
             no_entry++;
-          end else if (!tb_direct.u_dut.u_core.u_qos.pres_write[q] &&
-                       !tb_direct.u_dut.u_core.u_qos.below_one_r[host]) begin
+          end else if (!write &&
+                       !tb_direct.u_dut.u_core.u_qos.below_one[host]) begin
             no_limit++;
           end else begin
             out_profile++;
@@ -136,8 +145,8 @@ module epm_tb_probe
         end
       end
       if (tb_direct.u_dut.u_core.u_qos.bypass_go) bypasses++;
-      if (tb_direct.u_dut.u_core.u_qos.clear_demands_r != '0) clear_demand++;
-      if (tb_direct.u_dut.u_core.u_qos.behind[0]) clear_behind++;
+      if (tb_direct.u_dut.u_core.u_qos.u_request.clear_demands_r != '0) clear_demand++;
+      if (tb_direct.u_dut.u_core.u_qos.u_request.rate_acc_r[0] >= 18'd1024) clear_behind++;
       if (!tb_direct.u_dut.u_core.u_qos.clear_empty) clear_ready++;
       for (int sc = 0; sc < SUBCHANNELS; sc++) begin
         trk_reads[sc] += PART_ENTRIES - longint'(tb_direct.u_dut.u_core.free_read[sc]);
@@ -176,7 +185,7 @@ module epm_tb_probe
       rsp_credits[2] += longint'(tb_direct.u_dut.g_port[2].u_host_port.u_credit.rsp_credit_r[0]);
       rsp_credits[3] += longint'(tb_direct.u_dut.g_port[3].u_host_port.u_credit.rsp_credit_r[0]);
       for (int port = 0; port < PORTS; port++) begin
-        reads_out[port] += longint'(tb_direct.u_dut.u_core.u_qos.reads_r[port]);
+        reads_out[port] += longint'(tb_direct.u_dut.u_core.u_qos.u_budget.reads_r[port]);
       end
       if (cycles == longint'(interval)) begin
         report();

@@ -337,6 +337,8 @@ module epm_qos
   logic            [SUBCHANNELS-1:0]      grant_write_sc;
   logic            [SUBCHANNELS-1:0]      read_ok_lat;
   logic            [SUBCHANNELS-1:0]      read_ok_bw;
+  logic            [SUBCHANNELS-1:0]      write_ok_lat;
+  logic            [SUBCHANNELS-1:0]      write_ok_bw;
   logic            [SUBCHANNELS-1:0]      read_ok_lat_nxt;
   logic            [SUBCHANNELS-1:0]      read_ok_bw_nxt;
   logic            [SUBCHANNELS-1:0]      write_ok_lat_nxt;
@@ -391,6 +393,8 @@ module epm_qos
       .i_grant_write      (grant_write_sc),
       .o_read_ok_lat      (read_ok_lat),
       .o_read_ok_bw       (read_ok_bw),
+      .o_write_ok_lat     (write_ok_lat),
+      .o_write_ok_bw      (write_ok_bw),
       .o_read_ok_lat_nxt  (read_ok_lat_nxt),
       .o_read_ok_bw_nxt   (read_ok_bw_nxt),
       .o_write_ok_lat_nxt (write_ok_lat_nxt),
@@ -929,6 +933,34 @@ module epm_qos
       req_valid[q] && park_ready[q] |-> req_slot[q] == park_slot[q] && req_sc[q] == park_sc[q] &&
         req_write[q])
     else $error("epm_qos: request vector of queue %0d differs from its park", q);
+  end
+
+  // A granted request had room and read budget in its own cycle
+  for (genvar k = 0; k < 2; k++) begin : g_grant_checks
+    logic lat;
+    logic room;
+
+    always_comb begin
+      lat = 1'b0;
+      for (int q = 1; q < QUEUES; q += 2) begin
+        lat = lat || grant[k][q];
+      end
+      if (grant_write[k]) begin
+        room = lat ? write_ok_lat[grant_sc[k]] : write_ok_bw[grant_sc[k]];
+      end else begin
+        room = lat ? read_ok_lat[grant_sc[k]] : read_ok_bw[grant_sc[k]];
+      end
+    end
+
+    a_grant_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      grant_valid[k] && !grant[k][CLEAR_REQ] |-> room)
+    else $error("epm_qos: grant %0d without room in its subchannel", k);
+
+    a_grant_read_limit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      grant_valid[k] && grant_is_queue[k] && !grant_write[k] |-> below_one[grant_queue[k][QUEUE_W-1:1]])
+    else $error("epm_qos: read grant %0d beyond its host's read limit", k);
   end
 
   a_vector_clear :

@@ -25,9 +25,11 @@ module epm_qos_budget
     input logic [SUBCHANNELS-1:0]            i_grant_read,
     input logic [SUBCHANNELS-1:0]            i_grant_write,
 
-    // Room per subchannel, for reads in this cycle and for all in the next
+    // Room per subchannel, this cycle and the next
     output logic [SUBCHANNELS-1:0] o_read_ok_lat,
     output logic [SUBCHANNELS-1:0] o_read_ok_bw,
+    output logic [SUBCHANNELS-1:0] o_write_ok_lat,
+    output logic [SUBCHANNELS-1:0] o_write_ok_bw,
     output logic [SUBCHANNELS-1:0] o_read_ok_lat_nxt,
     output logic [SUBCHANNELS-1:0] o_read_ok_bw_nxt,
     output logic [SUBCHANNELS-1:0] o_write_ok_lat_nxt,
@@ -54,6 +56,8 @@ module epm_qos_budget
   // seen a cycle late, which only delays a grant.
   logic [SUBCHANNELS-1:0] read_ok_lat_r;
   logic [SUBCHANNELS-1:0] read_ok_bw_r;
+  logic [SUBCHANNELS-1:0] write_ok_lat_r;
+  logic [SUBCHANNELS-1:0] write_ok_bw_r;
 
   for (genvar sc = 0; sc < SUBCHANNELS; sc++) begin : g_room
     logic [ROOM_W-1:0] free_read;
@@ -94,17 +98,22 @@ module epm_qos_budget
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      read_ok_lat_r <= '0;
-      read_ok_bw_r  <= '0;
+      read_ok_lat_r  <= '0;
+      read_ok_bw_r   <= '0;
+      write_ok_lat_r <= '0;
+      write_ok_bw_r  <= '0;
     end else begin
-      read_ok_lat_r <= o_read_ok_lat_nxt;
-      read_ok_bw_r  <= o_read_ok_bw_nxt;
+      read_ok_lat_r  <= o_read_ok_lat_nxt;
+      read_ok_bw_r   <= o_read_ok_bw_nxt;
+      write_ok_lat_r <= o_write_ok_lat_nxt;
+      write_ok_bw_r  <= o_write_ok_bw_nxt;
     end
   end
 
-  // The bypass needs the room of this cycle, the request vectors only the next
-  assign o_read_ok_lat = read_ok_lat_r;
-  assign o_read_ok_bw  = read_ok_bw_r;
+  assign o_read_ok_lat  = read_ok_lat_r;
+  assign o_read_ok_bw   = read_ok_bw_r;
+  assign o_write_ok_lat = write_ok_lat_r;
+  assign o_write_ok_bw  = write_ok_bw_r;
 
   // ---- Outstanding reads ----
   logic [NHOSTS-1:0][LIMIT_W-1:0] reads_r;
