@@ -92,14 +92,38 @@ one cycle and either lane can fill the whole pool. Lane 0 takes the lowest free
 entry and lane 1 the highest. The slot number seen by admission is the lane and
 the entry, which names the bank to read and the lane of the response.
 
-Admission takes two stages. Stage A in the QoS unit arbitrates on registered
-summaries of the queue heads and grants at most two requests a cycle, to different
-subchannels and with at most one write from any pool bank. Stage B in the tracker
-rechecks the extent, makes the zero-fill decision against the live clear map and
-writes the write data into the subchannel's write buffer. In the next cycle the
-tracker compares the line against the 64 entries of its partition and allocates
-the entry. A request that reaches an
-empty QoS unit skips stage A.
+Admission takes two stages. Stage A in the QoS unit grants at most two requests a
+cycle, to different subchannels and with at most one write from any pool bank.
+Stage B in the tracker rechecks the extent, makes the zero-fill decision against
+the live clear map and writes the write data into the subchannel's write buffer.
+In the next cycle the tracker compares the line against the 64 entries of its
+partition and allocates the entry. A request that reaches an empty QoS unit skips
+stage A.
+
+Stage A picks over registered request vectors. Every requester (each host queue,
+the clear queue and the scrub queue) has a register holding its valid bit,
+subchannel, rank, direction and slot, and the two-grant pick is the only logic
+between these registers and the grant. Each term of the valid bit is formed in the
+cycle before: the request presented by the park or the queue head, the tracker
+room of its subchannel, the host's outstanding reads, its token profile and the
+background ranks. Each term is worked out for every outcome of the current
+cycle's grant, and the grant only selects one. The pool, the parks and the
+background queues each give their head of the next cycle for a pop and for none.
+The room of a subchannel in the next cycle is taken as this cycle's free count
+less every grant on its way to stage B, this cycle's grant included. The free
+counts fall only by admissions, so no grant is made on a taken entry, and an
+entry freed by the tracker is used one cycle later than the count shows it.
+
+The QoS settings pass one register in the unit. The look-ahead registers take
+them from the register block's outputs, because they hold the values of the next
+cycle, so a commit changes every setting of admission in the same cycle. After the
+grant the pool read, the credit return and stage B each take a register stage of
+their own. A grant whose port is flushed in the grant cycle or the cycle after is
+dropped in the pool read cycle, with no credit and no stage B.
+
+The empty bypass reads only registers of the unit (the room of the current cycle,
+the read budget, the token profile and the empty flags) besides the arriving
+request, so the idle path keeps one admission cycle.
 
 Each queue has one park. A host write to an uncleared region leaves its queue head
 for the park, keeping its pool slot, and raises the demand clear of its region. A
@@ -457,24 +481,36 @@ The large storage elements are listed below. Each sits behind ``epm_ram_1r1w``.
 9 Latency Budget
 ================
 
-The idle closed-bank read path is budgeted below in core cycles, with a host cycle
-counted as 1.2 core cycles and the worst clock phase. The limit is the
-specification's 22 cycles, and the measured figure is given in the README.
+The idle closed-bank read is budgeted below in core cycles, stage by stage, with a
+host cycle counted as 1.2 core cycles. Each clock crossing is counted at its worst
+phase, which is a wait of one whole cycle of the receiving clock before the first
+synchronizer flop samples. The time from the activate to the first beat of read
+data belongs to the DRAM and is not counted. The limit is the specification's 22
+cycles.
 
-.. table:: Idle read budget
+.. table:: Idle read budget at the worst clock phase
 
-   ===========================================  ======
-   Step                                         Cycles
-   ===========================================  ======
-   Host register, crossing write, synchronizer  5.2
-   Decoder stages 1 and 2 with message checks   2
-   Admission with stage A skipped               1
-   Tracker allocation                           1
-   Two-cycle selection                          2
-   PHY interface output register                1
-   Second half of the burst and alignment       2
-   ECC check with zero syndrome                 1
-   Response FIFO write                          1
-   Synchronizer and host output register        4.8
-   Total                                        21
-   ===========================================  ======
+   =====================================================  ======
+   Stage                                                  Cycles
+   =====================================================  ======
+   Host register, crossing write, synchronizer            5.2
+   Decoder stage 1, extent-table read launched            1
+   Decoder stage 2 with message checks                    1
+   Admission with stage A skipped                         1
+   Tracker allocation                                     1
+   Two-cycle selection                                    2
+   Scheduler command register                             1
+   PHY interface output register                          1
+   Second half of the burst and alignment                 2
+   ECC check with zero syndrome                           1
+   Response FIFO write                                    1
+   Synchronizer and host output register                  4.8
+   Total                                                  22
+   =====================================================  ======
+
+The registered extent-table read of the decoder is launched from stage 1, so
+stage 2 keeps its cycle, and a request that takes the empty bypass has its extent
+checked by the stage B recheck alone. The budget is met exactly at the worst
+phase, so any further register on this path must be paid for by another stage.
+The measured figures of ``direct_latency`` and ``switched_latency`` are given in
+the README.

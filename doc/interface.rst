@@ -956,6 +956,9 @@ a subchannel only while more than ``RSV_READ`` read entries (for a read) or
 host read only while fewer than ``READ_LIMIT`` reads of the host are in flight
 between admission and their response.
 
+The QoS settings changed by one ``COMMIT`` all take effect for admission in the
+same core cycle.
+
 12.2 Background Clear
 ---------------------
 
