@@ -26,6 +26,7 @@ rtl/qos/epm_qos_pool.sv
 rtl/qos/epm_qos_arb.sv
 rtl/qos/epm_qos_hold.sv
 rtl/qos/epm_qos_request.sv
+rtl/qos/epm_qos_fetch.sv
 rtl/qos/epm_qos_hint.sv
 rtl/qos/epm_qos.sv
 rtl/tracker/epm_tracker_part.sv

@@ -80,11 +80,6 @@ module epm_qos
   localparam int LEVELS = 7;
   localparam int LEVEL_W = $clog2(LEVELS);
 
-  // ---- Data sources at stage B ----
-  localparam logic [1:0] DATA_ZERO = 2'd0;
-  localparam logic [1:0] DATA_POOL = 2'd1;
-  localparam logic [1:0] DATA_SCRUB = 2'd2;
-
   // ---- Settings ----
   // Every setting passes one register in this unit, so a commit reaches all of
   // them in the same cycle. The look-ahead registers of stage A take the
@@ -311,23 +306,6 @@ module epm_qos
     assign in_profile_nxt[host] = consume[host] ? profile_two[host] : profile_one[host];
   end
 
-  // ---- Stage A, stage B and bypass registers ----
-  logic            [1:0]                   fetch_valid_r;
-  logic            [1:0]                   fetch_queue_grant_r;
-  logic            [1:0]                   fetch_flushed_r;
-  logic            [1:0]                   fetch_clear_r;
-  logic            [1:0]                   fetch_scrub_r;
-  logic            [1:0][     QUEUE_W-1:0] fetch_queue_r;
-  logic            [1:0][      SLOT_W-1:0] fetch_slot_r;
-  logic            [1:0][        SC_W-1:0] fetch_sc_r;
-  logic            [1:0]                   fetch_write_r;
-  epm_dec_req_t                            fetch_clear_req_r;
-  logic            [1:0]                   adm_valid_r;
-  epm_dec_req_t    [1:0]                   adm_req_r;
-  logic            [1:0][             1:0] adm_source_r;
-  logic            [1:0][LANE_INDEX_W-1:0] adm_lane_r;
-  epm_credit_evt_t [1:0]                   credit_r;
-
   // ---- Tracker room and outstanding reads ----
   // Grants in the pool read cycle and in stage B are not yet in the free
   // counts, at most one of each per subchannel.
@@ -354,18 +332,26 @@ module epm_qos
 
   assign retire = {kill_retire, i_trk_retire, i_port_retire};
 
+  // ---- Pool read cycle and stage B ----
+  logic [1:0]           fetch_valid;
+  logic [1:0][SC_W-1:0] fetch_sc;
+  logic [1:0]           fetch_write;
+  logic [1:0]           stage_valid;
+  logic [1:0][SC_W-1:0] stage_sc;
+  logic [1:0]           stage_write;
+
   always_comb begin
     for (int sc = 0; sc < SUBCHANNELS; sc++) begin
       busy_read[sc]  = '0;
       busy_write[sc] = '0;
       for (int k = 0; k < 2; k++) begin
-        if (fetch_valid_r[k] && (int'(fetch_sc_r[k]) == sc)) begin
-          busy_read[sc]  = busy_read[sc] + 2'(!fetch_write_r[k]);
-          busy_write[sc] = busy_write[sc] + 2'(fetch_write_r[k]);
+        if (fetch_valid[k] && (int'(fetch_sc[k]) == sc)) begin
+          busy_read[sc]  = busy_read[sc] + 2'(!fetch_write[k]);
+          busy_write[sc] = busy_write[sc] + 2'(fetch_write[k]);
         end
-        if (adm_valid_r[k] && (int'(adm_req_r[k].sc) == sc)) begin
-          busy_read[sc]  = busy_read[sc] + 2'(!adm_req_r[k].is_write);
-          busy_write[sc] = busy_write[sc] + 2'(adm_req_r[k].is_write);
+        if (stage_valid[k] && (int'(stage_sc[k]) == sc)) begin
+          busy_read[sc]  = busy_read[sc] + 2'(!stage_write[k]);
+          busy_write[sc] = busy_write[sc] + 2'(stage_write[k]);
         end
       end
     end
@@ -483,8 +469,6 @@ module epm_qos
   for (genvar host = 0; host < NHOSTS; host++) begin : g_cap_mode
     assign cap_mode_nxt[host] = i_qos_host[host].cap_mode;
   end
-
-  assign scrub_fetch = (fetch_valid_r & fetch_scrub_r) != '0;
 
   epm_qos_request #(
       .NHOSTS  (NHOSTS),
@@ -605,94 +589,52 @@ module epm_qos
   assign park_grant = granted[QUEUES-1:0] & park_ready;
   assign pop        = (granted[QUEUES-1:0] & ~park_ready) | park_take;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fetch_valid_r       <= '0;
-      fetch_queue_grant_r <= '0;
-      fetch_flushed_r     <= '0;
-      fetch_clear_r       <= '0;
-      fetch_scrub_r       <= '0;
-      fetch_queue_r       <= '0;
-      fetch_slot_r        <= '0;
-      fetch_sc_r          <= '0;
-      fetch_write_r       <= '0;
-      fetch_clear_req_r   <= '0;
-    end else begin
-      fetch_valid_r       <= grant_valid;
-      fetch_queue_grant_r <= grant_is_queue;
-      fetch_flushed_r     <= grant_flushed;
-      fetch_clear_r       <= {grant[1][CLEAR_REQ], grant[0][CLEAR_REQ]};
-      fetch_scrub_r       <= {grant[1][SCRUB_REQ], grant[0][SCRUB_REQ]};
-      fetch_queue_r       <= grant_queue;
-      fetch_slot_r        <= grant_slot;
-      fetch_sc_r          <= grant_sc;
-      fetch_write_r       <= grant_write;
-      fetch_clear_req_r   <= clear_req;
-    end
-  end
+  epm_qos_fetch #(
+      .NLANES    (NLANES),
+      .SWITCHED  (SWITCHED),
+      .NPOOLS    (NPOOLS),
+      .POOL_SLOTS(POOL_SLOTS),
+      .BANK_SLOTS(BANK_SLOTS),
+      .QUEUE_W   (QUEUE_W)
+  ) u_fetch (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_lane_flush   (lane_flush),
+      .i_grant_valid  (grant_valid),
+      .i_grant_queue  (grant_is_queue),
+      .i_grant_flushed(grant_flushed),
+      .i_grant_clear  ({grant[1][CLEAR_REQ], grant[0][CLEAR_REQ]}),
+      .i_grant_scrub  ({grant[1][SCRUB_REQ], grant[0][SCRUB_REQ]}),
+      .i_grant_index  (grant_queue),
+      .i_grant_slot   (grant_slot),
+      .i_grant_sc     (grant_sc),
+      .i_grant_write  (grant_write),
+      .i_bypass_go    (bypass_go),
+      .i_bypass_req   (bypass_req),
+      .i_clear_req    (clear_req),
+      .i_scrub_req    (scrub_req),
+      .i_scrub_data   (scrub_data),
+      .i_header       (pool_header),
+      .o_rd_en        (ram_rd_en),
+      .o_rd_index     (ram_rd_index),
+      .i_rd_data      (ram_rd_data),
+      .o_release_valid(release_valid),
+      .o_release_slot (release_slot),
+      .o_fetch_valid  (fetch_valid),
+      .o_fetch_sc     (fetch_sc),
+      .o_fetch_write  (fetch_write),
+      .o_stage_valid  (stage_valid),
+      .o_stage_sc     (stage_sc),
+      .o_stage_write  (stage_write),
+      .o_scrub_fetch  (scrub_fetch),
+      .o_scrub_pop    (scrub_pop),
+      .o_kill_retire  (kill_retire),
+      .o_adm_valid    (o_adm_valid),
+      .o_adm_req      (o_adm_req),
+      .o_adm_data     (o_adm_data),
+      .o_credit_evt   (o_credit_evt)
+  );
 
-  // ---- Pool read cycle ----
-  // The granted slot's header and write data are read here, and the slot is
-  // freed at the end of the cycle. A grant made in the cycle its port was
-  // flushed is dropped here, and its slot was already freed by the flush.
-  epm_dec_req_t    [1:0]                   fetch_req;
-  logic            [1:0]                   fetch_kill;
-  epm_lane_t       [1:0]                   fetch_lane;
-  logic            [1:0][LANE_INDEX_W-1:0] fetch_lane_index;
-  logic            [1:0][      POOL_W-1:0] fetch_pool;
-  epm_credit_evt_t [1:0]                   fetch_credit;
-
-  for (genvar k = 0; k < 2; k++) begin : g_fetch_map
-    if (SWITCHED) begin : g_switched
-      assign fetch_lane[k] = epm_lane_t'(fetch_slot_r[k][SLOT_W-1]);
-    end else begin : g_direct
-      assign fetch_lane[k] = epm_lane_t'(fetch_queue_r[k][QUEUE_W-1:1]);
-    end
-    assign fetch_lane_index[k] = fetch_lane[k][LANE_INDEX_W-1:0];
-    assign fetch_pool[k]       = queue_pool[fetch_queue_r[k]];
-  end
-
-  always_comb begin
-    ram_rd_en     = '0;
-    ram_rd_index  = '0;
-    release_valid = '0;
-    release_slot  = fetch_slot_r;
-    for (int k = 0; k < 2; k++) begin
-      epm_dec_req_t header;
-
-      header = pool_header[fetch_pool[k]][fetch_slot_r[k]];
-      fetch_kill[k] = fetch_valid_r[k] && fetch_queue_grant_r[k] &&
-          (lane_flush[fetch_lane_index[k]] || fetch_flushed_r[k]);
-
-      fetch_req[k] = header;
-      fetch_req[k].source = SRC_HOST;
-      fetch_req[k].is_write = fetch_write_r[k];
-      fetch_req[k].cls = epm_class_e'(fetch_queue_r[k][0]);
-      fetch_req[k].lane = fetch_lane[k];
-      fetch_req[k].host = epm_host_t'(fetch_queue_r[k][QUEUE_W-1:1]);
-      fetch_req[k].sc = fetch_sc_r[k];
-      if (fetch_clear_r[k]) begin
-        fetch_req[k]        = fetch_clear_req_r;
-        fetch_req[k].source = SRC_CLEAR;
-      end else if (fetch_scrub_r[k]) begin
-        fetch_req[k]        = scrub_req;
-        fetch_req[k].source = SRC_SCRUB;
-      end
-
-      fetch_credit[k].valid = fetch_valid_r[k] && fetch_queue_grant_r[k] && !fetch_kill[k];
-      fetch_credit[k].lane  = fetch_lane[k];
-      fetch_credit[k].host  = fetch_req[k].host;
-      fetch_credit[k].cls   = fetch_req[k].cls;
-
-      if (fetch_valid_r[k] && fetch_queue_grant_r[k] && !fetch_flushed_r[k]) begin
-        release_valid[fetch_pool[k]][k] = 1'b1;
-        if (fetch_write_r[k] && !fetch_kill[k]) begin
-          ram_rd_en[fetch_lane_index[k]]    = 1'b1;
-          ram_rd_index[fetch_lane_index[k]] = fetch_slot_r[k][BANK_SLOT_W-1:0];
-        end
-      end
-    end
-  end
 
   // ---- Bypass ----
   // A read that reaches an idle unit goes to stage B in the next cycle. Only
@@ -709,7 +651,7 @@ module epm_qos
   logic         [HOST_INDEX_W-1:0] bypass_host;
 
   assign unit_empty = (&pool_empty) && (park_valid == '0) && clear_empty && scrub_empty &&
-      (fetch_valid_r == '0);
+      (fetch_valid == '0);
 
   always_comb begin
     for (int lane = 0; lane < NLANES; lane++) begin
@@ -788,72 +730,6 @@ module epm_qos
     if (bypass_go) begin
       grant_read_sc[bypass_req.sc] = 1'b1;
     end
-  end
-
-  // ---- Stage B ----
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      adm_valid_r  <= '0;
-      adm_req_r    <= '0;
-      adm_source_r <= '0;
-      adm_lane_r   <= '0;
-      credit_r     <= '0;
-    end else if (bypass_go) begin
-      adm_valid_r       <= 2'b01;
-      adm_req_r         <= {epm_dec_req_t'('0), bypass_req};
-      adm_source_r      <= {DATA_ZERO, DATA_ZERO};
-      adm_lane_r        <= '0;
-      credit_r[0].valid <= 1'b1;
-      credit_r[0].lane  <= bypass_req.lane;
-      credit_r[0].host  <= bypass_req.host;
-      credit_r[0].cls   <= bypass_req.cls;
-      credit_r[1]       <= '0;
-    end else begin
-      for (int k = 0; k < 2; k++) begin
-        adm_valid_r[k] <= fetch_valid_r[k] && !fetch_kill[k];
-        adm_req_r[k]   <= fetch_req[k];
-        adm_lane_r[k]  <= fetch_lane_index[k];
-        if (fetch_scrub_r[k]) begin
-          adm_source_r[k] <= DATA_SCRUB;
-        end else if (fetch_queue_grant_r[k] && fetch_write_r[k]) begin
-          adm_source_r[k] <= DATA_POOL;
-        end else begin
-          adm_source_r[k] <= DATA_ZERO;
-        end
-        credit_r[k] <= fetch_credit[k];
-      end
-    end
-  end
-
-  logic [1:0] adm_kill;
-
-  assign scrub_pop = (adm_valid_r[0] && (adm_source_r[0] == DATA_SCRUB)) ||
-      (adm_valid_r[1] && (adm_source_r[1] == DATA_SCRUB));
-
-  for (genvar k = 0; k < 2; k++) begin : g_stage_b
-    assign adm_kill[k] = adm_valid_r[k] && (adm_req_r[k].source == SRC_HOST) &&
-        lane_flush[adm_req_r[k].lane[LANE_INDEX_W-1:0]];
-    assign o_adm_valid[k] = adm_valid_r[k] && !adm_kill[k];
-    assign o_adm_req[k] = adm_req_r[k];
-
-    always_comb begin
-      case (adm_source_r[k])
-        DATA_POOL:  o_adm_data[k] = ram_rd_data[adm_lane_r[k]];
-        DATA_SCRUB: o_adm_data[k] = scrub_data;
-        default:    o_adm_data[k] = '0;
-      endcase
-    end
-
-    always_comb begin
-      o_credit_evt[k]       = credit_r[k];
-      o_credit_evt[k].valid = credit_r[k].valid && !lane_flush[credit_r[k].lane[LANE_INDEX_W-1:0]];
-    end
-
-    // A host read dropped by a lane flush after its grant retires here
-    assign kill_retire[k].valid   = fetch_kill[k] && !fetch_write_r[k];
-    assign kill_retire[k].host    = epm_host_t'(fetch_queue_r[k][QUEUE_W-1:1]);
-    assign kill_retire[k+2].valid = adm_kill[k] && !adm_req_r[k].is_write;
-    assign kill_retire[k+2].host  = adm_req_r[k].host;
   end
 
   // ---- Load hints ----
@@ -978,11 +854,6 @@ module epm_qos
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     &o_adm_valid |-> o_adm_req[0].sc != o_adm_req[1].sc)
   else $error("epm_qos: two admissions to one subchannel");
-
-  a_one_pool_write_per_bank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    &(fetch_valid_r & fetch_queue_grant_r & fetch_write_r) |-> fetch_lane[0] != fetch_lane[1])
-  else $error("epm_qos: two pool writes from one bank");
 
   a_bypass_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

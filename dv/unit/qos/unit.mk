@@ -6,6 +6,7 @@ QOS_SRCS := rtl/pkg/epm_pkg.sv rtl/common/epm_fifo.sv rtl/common/epm_pick_first.
             rtl/common/epm_ram_1r1w.sv rtl/common/epm_rr_arb.sv rtl/qos/epm_qos_bucket.sv \
             rtl/qos/epm_qos_queue.sv rtl/qos/epm_qos_budget.sv rtl/qos/epm_qos_pool.sv \
             rtl/qos/epm_qos_arb.sv rtl/qos/epm_qos_hold.sv rtl/qos/epm_qos_request.sv \
+            rtl/qos/epm_qos_fetch.sv \
             rtl/qos/epm_qos_hint.sv rtl/qos/epm_qos.sv \
             $(TB_UTIL) dv/unit/qos/tb_epm_qos.sv
 

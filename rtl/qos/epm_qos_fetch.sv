@@ -1,0 +1,277 @@
+// ============================================================================
+// epm_qos_fetch.sv  Pool read cycle and admission stage B
+// ============================================================================
+
+module epm_qos_fetch
+  import epm_pkg::*;
+#(
+    parameter  int NLANES       = 4,
+    parameter  bit SWITCHED     = 1'b0,
+    parameter  int NPOOLS       = 4,
+    parameter  int POOL_SLOTS   = 32,
+    parameter  int BANK_SLOTS   = 32,
+    parameter  int QUEUE_W      = 3,
+    localparam int SLOT_W       = $clog2(POOL_SLOTS),
+    localparam int BANK_SLOT_W  = $clog2(BANK_SLOTS),
+    localparam int POOL_W       = (NPOOLS > 1) ? $clog2(NPOOLS) : 1,
+    localparam int LANE_INDEX_W = $clog2(NLANES)
+) (
+    input logic              i_clk,
+    input logic              i_rst_n,
+    input logic [NLANES-1:0] i_lane_flush,
+
+    // Grants of stage A
+    input logic [1:0]              i_grant_valid,
+    input logic [1:0]              i_grant_queue,
+    input logic [1:0]              i_grant_flushed,
+    input logic [1:0]              i_grant_clear,
+    input logic [1:0]              i_grant_scrub,
+    input logic [1:0][QUEUE_W-1:0] i_grant_index,
+    input logic [1:0][ SLOT_W-1:0] i_grant_slot,
+    input logic [1:0][   SC_W-1:0] i_grant_sc,
+    input logic [1:0]              i_grant_write,
+
+    // Empty bypass
+    input logic         i_bypass_go,
+    input epm_dec_req_t i_bypass_req,
+
+    // Background heads
+    input epm_dec_req_t i_clear_req,
+    input epm_dec_req_t i_scrub_req,
+    input epm_line_t    i_scrub_data,
+
+    // Pool headers, write data and slot release
+    input  epm_dec_req_t [NPOOLS-1:0][POOL_SLOTS-1:0]                  i_header,
+    output logic         [NLANES-1:0]                                  o_rd_en,
+    output logic         [NLANES-1:0][BANK_SLOT_W-1:0]                 o_rd_index,
+    input  epm_line_t    [NLANES-1:0]                                  i_rd_data,
+    output logic         [NPOOLS-1:0][            1:0]                 o_release_valid,
+    output logic         [       1:0][     SLOT_W-1:0]                 o_release_slot,
+
+    // Grants on their way to the tracker
+    output logic [1:0]           o_fetch_valid,
+    output logic [1:0][SC_W-1:0] o_fetch_sc,
+    output logic [1:0]           o_fetch_write,
+    output logic [1:0]           o_stage_valid,
+    output logic [1:0][SC_W-1:0] o_stage_sc,
+    output logic [1:0]           o_stage_write,
+    output logic                 o_scrub_fetch,
+    output logic                 o_scrub_pop,
+
+    // Host reads dropped by a lane flush
+    output epm_retire_evt_t [3:0] o_kill_retire,
+
+    // Admission stage B and credits
+    output logic            [1:0] o_adm_valid,
+    output epm_dec_req_t    [1:0] o_adm_req,
+    output epm_line_t       [1:0] o_adm_data,
+    output epm_credit_evt_t [1:0] o_credit_evt
+);
+
+  // ---- Data sources at stage B ----
+  localparam logic [1:0] DATA_ZERO = 2'd0;
+  localparam logic [1:0] DATA_POOL = 2'd1;
+  localparam logic [1:0] DATA_SCRUB = 2'd2;
+
+  // A direct pool is one host on one lane
+  function automatic logic [POOL_W-1:0] pool_of(logic [QUEUE_W-1:0] queue);
+    logic unused_bits;
+    unused_bits = ^queue;
+    return SWITCHED ? '0 : POOL_W'(queue >> 1);
+  endfunction
+
+  // ---- Pool read and stage B registers ----
+  logic            [1:0]                   fetch_valid_r;
+  logic            [1:0]                   fetch_queue_grant_r;
+  logic            [1:0]                   fetch_flushed_r;
+  logic            [1:0]                   fetch_clear_r;
+  logic            [1:0]                   fetch_scrub_r;
+  logic            [1:0][     QUEUE_W-1:0] fetch_queue_r;
+  logic            [1:0][      SLOT_W-1:0] fetch_slot_r;
+  logic            [1:0][        SC_W-1:0] fetch_sc_r;
+  logic            [1:0]                   fetch_write_r;
+  epm_dec_req_t                            fetch_clear_req_r;
+  logic            [1:0]                   adm_valid_r;
+  epm_dec_req_t    [1:0]                   adm_req_r;
+  logic            [1:0][             1:0] adm_source_r;
+  logic            [1:0][LANE_INDEX_W-1:0] adm_lane_r;
+  epm_credit_evt_t [1:0]                   credit_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_valid_r       <= '0;
+      fetch_queue_grant_r <= '0;
+      fetch_flushed_r     <= '0;
+      fetch_clear_r       <= '0;
+      fetch_scrub_r       <= '0;
+      fetch_queue_r       <= '0;
+      fetch_slot_r        <= '0;
+      fetch_sc_r          <= '0;
+      fetch_write_r       <= '0;
+      fetch_clear_req_r   <= '0;
+    end else begin
+      fetch_valid_r       <= i_grant_valid;
+      fetch_queue_grant_r <= i_grant_queue;
+      fetch_flushed_r     <= i_grant_flushed;
+      fetch_clear_r       <= i_grant_clear;
+      fetch_scrub_r       <= i_grant_scrub;
+      fetch_queue_r       <= i_grant_index;
+      fetch_slot_r        <= i_grant_slot;
+      fetch_sc_r          <= i_grant_sc;
+      fetch_write_r       <= i_grant_write;
+      fetch_clear_req_r   <= i_clear_req;
+    end
+  end
+
+
+  // ---- Pool read cycle ----
+  // The granted slot's header and write data are read here, and the slot is
+  // freed at the end of the cycle. A grant made in the cycle its port was
+  // flushed is dropped here, and its slot was already freed by the flush.
+  epm_dec_req_t    [1:0]                   fetch_req;
+  logic            [1:0]                   fetch_kill;
+  epm_lane_t       [1:0]                   fetch_lane;
+  logic            [1:0][LANE_INDEX_W-1:0] fetch_lane_index;
+  logic            [1:0][      POOL_W-1:0] fetch_pool;
+  epm_credit_evt_t [1:0]                   fetch_credit;
+
+  for (genvar k = 0; k < 2; k++) begin : g_fetch_map
+    if (SWITCHED) begin : g_switched
+      assign fetch_lane[k] = epm_lane_t'(fetch_slot_r[k][SLOT_W-1]);
+    end else begin : g_direct
+      assign fetch_lane[k] = epm_lane_t'(fetch_queue_r[k][QUEUE_W-1:1]);
+    end
+    assign fetch_lane_index[k] = fetch_lane[k][LANE_INDEX_W-1:0];
+    assign fetch_pool[k]       = pool_of(fetch_queue_r[k]);
+  end
+
+  always_comb begin
+    o_rd_en         = '0;
+    o_rd_index      = '0;
+    o_release_valid = '0;
+    o_release_slot  = fetch_slot_r;
+    for (int k = 0; k < 2; k++) begin
+      epm_dec_req_t header;
+
+      header = i_header[fetch_pool[k]][fetch_slot_r[k]];
+      fetch_kill[k] = fetch_valid_r[k] && fetch_queue_grant_r[k] &&
+          (i_lane_flush[fetch_lane_index[k]] || fetch_flushed_r[k]);
+
+      fetch_req[k] = header;
+      fetch_req[k].source = SRC_HOST;
+      fetch_req[k].is_write = fetch_write_r[k];
+      fetch_req[k].cls = epm_class_e'(fetch_queue_r[k][0]);
+      fetch_req[k].lane = fetch_lane[k];
+      fetch_req[k].host = epm_host_t'(fetch_queue_r[k][QUEUE_W-1:1]);
+      fetch_req[k].sc = fetch_sc_r[k];
+      if (fetch_clear_r[k]) begin
+        fetch_req[k]        = fetch_clear_req_r;
+        fetch_req[k].source = SRC_CLEAR;
+      end else if (fetch_scrub_r[k]) begin
+        fetch_req[k]        = i_scrub_req;
+        fetch_req[k].source = SRC_SCRUB;
+      end
+
+      fetch_credit[k].valid = fetch_valid_r[k] && fetch_queue_grant_r[k] && !fetch_kill[k];
+      fetch_credit[k].lane  = fetch_lane[k];
+      fetch_credit[k].host  = fetch_req[k].host;
+      fetch_credit[k].cls   = fetch_req[k].cls;
+
+      if (fetch_valid_r[k] && fetch_queue_grant_r[k] && !fetch_flushed_r[k]) begin
+        o_release_valid[fetch_pool[k]][k] = 1'b1;
+        if (fetch_write_r[k] && !fetch_kill[k]) begin
+          o_rd_en[fetch_lane_index[k]]    = 1'b1;
+          o_rd_index[fetch_lane_index[k]] = fetch_slot_r[k][BANK_SLOT_W-1:0];
+        end
+      end
+    end
+  end
+
+  // ---- Stage B ----
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      adm_valid_r  <= '0;
+      adm_req_r    <= '0;
+      adm_source_r <= '0;
+      adm_lane_r   <= '0;
+      credit_r     <= '0;
+    end else if (i_bypass_go) begin
+      adm_valid_r       <= 2'b01;
+      adm_req_r         <= {epm_dec_req_t'('0), i_bypass_req};
+      adm_source_r      <= {DATA_ZERO, DATA_ZERO};
+      adm_lane_r        <= '0;
+      credit_r[0].valid <= 1'b1;
+      credit_r[0].lane  <= i_bypass_req.lane;
+      credit_r[0].host  <= i_bypass_req.host;
+      credit_r[0].cls   <= i_bypass_req.cls;
+      credit_r[1]       <= '0;
+    end else begin
+      for (int k = 0; k < 2; k++) begin
+        adm_valid_r[k] <= fetch_valid_r[k] && !fetch_kill[k];
+        adm_req_r[k]   <= fetch_req[k];
+        adm_lane_r[k]  <= fetch_lane_index[k];
+        if (fetch_scrub_r[k]) begin
+          adm_source_r[k] <= DATA_SCRUB;
+        end else if (fetch_queue_grant_r[k] && fetch_write_r[k]) begin
+          adm_source_r[k] <= DATA_POOL;
+        end else begin
+          adm_source_r[k] <= DATA_ZERO;
+        end
+        credit_r[k] <= fetch_credit[k];
+      end
+    end
+  end
+
+  logic [1:0] adm_kill;
+
+  assign o_scrub_pop = (adm_valid_r[0] && (adm_source_r[0] == DATA_SCRUB)) ||
+      (adm_valid_r[1] && (adm_source_r[1] == DATA_SCRUB));
+
+  for (genvar k = 0; k < 2; k++) begin : g_stage_b
+    assign adm_kill[k] = adm_valid_r[k] && (adm_req_r[k].source == SRC_HOST) &&
+        i_lane_flush[adm_req_r[k].lane[LANE_INDEX_W-1:0]];
+    assign o_adm_valid[k] = adm_valid_r[k] && !adm_kill[k];
+    assign o_adm_req[k] = adm_req_r[k];
+
+    always_comb begin
+      case (adm_source_r[k])
+        DATA_POOL:  o_adm_data[k] = i_rd_data[adm_lane_r[k]];
+        DATA_SCRUB: o_adm_data[k] = i_scrub_data;
+        default:    o_adm_data[k] = '0;
+      endcase
+    end
+
+    always_comb begin
+      o_credit_evt[k]       = credit_r[k];
+      o_credit_evt[k].valid = credit_r[k].valid && !i_lane_flush[credit_r[k].lane[LANE_INDEX_W-1:0]];
+    end
+
+    // A host read dropped by a lane flush after its grant retires here
+    assign o_kill_retire[k].valid   = fetch_kill[k] && !fetch_write_r[k];
+    assign o_kill_retire[k].host    = epm_host_t'(fetch_queue_r[k][QUEUE_W-1:1]);
+    assign o_kill_retire[k+2].valid = adm_kill[k] && !adm_req_r[k].is_write;
+    assign o_kill_retire[k+2].host  = adm_req_r[k].host;
+  end
+
+  // ---- Pipeline state ----
+  assign o_fetch_valid = fetch_valid_r;
+  assign o_fetch_sc    = fetch_sc_r;
+  assign o_fetch_write = fetch_write_r;
+  assign o_scrub_fetch = (fetch_valid_r & fetch_scrub_r) != '0;
+
+  for (genvar k = 0; k < 2; k++) begin : g_stage
+    assign o_stage_valid[k] = adm_valid_r[k];
+    assign o_stage_sc[k]    = adm_req_r[k].sc;
+    assign o_stage_write[k] = adm_req_r[k].is_write;
+  end
+
+  // ---- Assertions ----
+`ifndef SYNTHESIS
+  a_one_pool_write_per_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    &(fetch_valid_r & fetch_queue_grant_r & fetch_write_r) |-> fetch_lane[0] != fetch_lane[1])
+  else $error("epm_qos: two pool writes from one bank");
+
+`endif
+
+endmodule
