@@ -117,3 +117,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# ---- Layout reports ----
+# The final report of the flow gives the worst slack over both corners
+# together, so a hook writes each corner and the routed nets apart.
+export POST_FINAL_REPORT_TCL = $(EPM_ROOT)/syn/scripts/signoff.tcl
