@@ -51,12 +51,14 @@ lint:
 	@$(MAKE) --no-print-directory -k -j $(JOBS) $(LINT_JOBS)
 
 lint-verilator-%:
-	@echo "lint: verilator -Wall $*"
-	@$(VERILATOR) --lint-only -Wall rtl/lint/waivers.vlt -f rtl/epm_$*.f --top-module $($*_TOP)
+	@start=$$(date +%s); \
+	$(VERILATOR) --lint-only -Wall rtl/lint/waivers.vlt -f rtl/epm_$*.f --top-module $($*_TOP); \
+	status=$$?; echo "lint: verilator -Wall $* ($$(( $$(date +%s) - start ))s)"; exit $$status
 
 lint-slang-%:
-	@echo "lint: slang $*"
-	@$(SLANG) -q -f rtl/epm_$*.f --top $($*_TOP)
+	@start=$$(date +%s); \
+	$(SLANG) -q -f rtl/epm_$*.f --top $($*_TOP); \
+	status=$$?; echo "lint: slang $* ($$(( $$(date +%s) - start ))s)"; exit $$status
 
 # ---- Elaboration ----
 ELAB_CHECK := hierarchy -check -top TOP; proc; opt_clean; check -assert; \
@@ -67,10 +69,12 @@ elab:
 
 elab-%:
 	@mkdir -p $(BUILD)/elab
-	@echo "elab: yosys $*"
-	@$(YOSYS) -q -l $(BUILD)/elab/$*.log \
+	@start=$$(date +%s); \
+	$(YOSYS) -q -l $(BUILD)/elab/$*.log \
 	  -p "read_slang -f rtl/epm_$*.f --top $($*_TOP); $(subst TOP,$($*_TOP),$(ELAB_CHECK))" \
-	  > /dev/null || { echo "elab: $* failed, see $(BUILD)/elab/$*.log"; exit 1; }
+	  > /dev/null; status=$$?; seconds=$$(( $$(date +%s) - start )); \
+	if [ $$status -eq 0 ]; then echo "elab: yosys $* ($${seconds}s)"; \
+	else echo "elab: $* failed after $${seconds}s, see $(BUILD)/elab/$*.log"; exit 1; fi
 
 # ---- Tests ----
 TB_UTIL    := dv/common/epm_tb_util_pkg.sv
@@ -117,13 +121,20 @@ UNIT_BUILDS := $(sort $(foreach t,$(UNIT_TESTS),$($(t)_UNIT_BUILD)))
 
 # A failed build removes the old binary, so that its tests fail instead of
 # running a model of older sources. A build that changes nothing leaves the
-# binary's date, so the binary is touched.
+# binary's date, so the binary is touched. Every build prints its wall-clock
+# and CPU time.
 define build_recipe
 	@mkdir -p $(dir $(2))
-	@TIMEFORMAT='build CPU: %U s user, %S s system'; \
-	{ time $(VERILATOR) $(VFLAGS) $(3) --top-module $(4) -Mdir $(dir $(2)) $(5); } \
-	  > $(1).build.log 2>&1 && touch $(2) || \
-	  { echo "build: $(notdir $(1)) failed, see $(1).build.log"; rm -f $(2); }
+	@start=$$$$(date +%s); TIMEFORMAT='%U %S'; \
+	{ time $(VERILATOR) $(VFLAGS) $(3) --top-module $(4) -Mdir $(dir $(2)) $(5) \
+	  > $(1).build.log 2>&1; } 2> $(1).build.cpu; status=$$$$?; \
+	timing="$$$$(( $$$$(date +%s) - start ))s, $$$$(awk '{ printf "%.0f", $$$$1 + $$$$2 }' $(1).build.cpu) CPU-s"; \
+	rm -f $(1).build.cpu; \
+	if [ $$$$status -eq 0 ]; then \
+	  touch $(2); echo "build: $(notdir $(1)) ($$$$timing)"; \
+	else \
+	  echo "build: $(notdir $(1)) failed after $$$$timing, see $(1).build.log"; rm -f $(2); \
+	fi
 endef
 
 # The Verilator runtime is the same in every build. The model build compiles

@@ -34,6 +34,7 @@ import shutil
 import subprocess
 import sys
 import threading
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -214,6 +215,13 @@ def run(row, modules, flags, unmutated):
     return "SURVIVED", verdict
 
 
+def timed(row, modules, flags, unmutated):
+    """Runs one row and adds its wall-clock time to the detail."""
+    start = time.monotonic()
+    outcome, detail = run(row, modules, flags, unmutated)
+    return outcome, f"{detail}, {time.monotonic() - start:.0f} s in all"
+
+
 def count_live():
     """Rows whose old text still stands in their file."""
     live = 0
@@ -260,7 +268,7 @@ def main():
         list(pool.map(unmutated.result, first))
         for wave in waves:
             for index, outcome in zip(wave, pool.map(
-                    lambda index: run(rows[index], modules, flags, unmutated), wave)):
+                    lambda index: timed(rows[index], modules, flags, unmutated), wave)):
                 outcomes[index] = outcome
     for test, result in sorted(unmutated.results.items()):
         print(f"unmutated\t{test}\t{result}")
