@@ -61,8 +61,10 @@ lint-slang-%:
 	status=$$?; echo "lint: slang $* ($$(( $$(date +%s) - start ))s)"; exit $$status
 
 # ---- Elaboration ----
+# The script reaches Yosys in double quotes, so the $ of each cell type is
+# escaped from the shell
 ELAB_CHECK := hierarchy -check -top TOP; proc; opt_clean; check -assert; \
-              select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
+              select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr
 
 elab:
 	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix elab-,$(BUILDS))
