@@ -589,6 +589,15 @@ module epm_qos
   assign park_grant = granted[QUEUES-1:0] & park_ready;
   assign pop        = (granted[QUEUES-1:0] & ~park_ready) | park_take;
 
+  logic                            unit_empty;
+  logic         [      NLANES-1:0] bypass_ok;
+  logic         [      NLANES-1:0] bypass_lat;
+  logic         [      NLANES-1:0] bypass_pick;
+  logic                            bypass_go;
+  logic         [LANE_INDEX_W-1:0] unused_bypass_index;
+  epm_dec_req_t                    bypass_req;
+  logic         [HOST_INDEX_W-1:0] bypass_host;
+
   epm_qos_fetch #(
       .NLANES    (NLANES),
       .SWITCHED  (SWITCHED),
@@ -641,14 +650,6 @@ module epm_qos
   // reads take this path, because writes have no latency target and would need
   // a line register. An idle unit has no request vector set, so stage A grants
   // nothing in a bypass cycle.
-  logic                            unit_empty;
-  logic         [      NLANES-1:0] bypass_ok;
-  logic         [      NLANES-1:0] bypass_lat;
-  logic         [      NLANES-1:0] bypass_pick;
-  logic                            bypass_go;
-  logic         [LANE_INDEX_W-1:0] unused_bypass_index;
-  epm_dec_req_t                    bypass_req;
-  logic         [HOST_INDEX_W-1:0] bypass_host;
 
   assign unit_empty = (&pool_empty) && (park_valid == '0) && clear_empty && scrub_empty &&
       (fetch_valid == '0);
