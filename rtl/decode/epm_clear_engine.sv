@@ -139,6 +139,7 @@ module epm_clear_engine
   epm_region_evt_t reply_r;
   epm_region_evt_t done_r;
   epm_region_evt_t current;
+  logic            demand_arrives;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -158,7 +159,6 @@ module epm_clear_engine
   // Both share one read of every map, the demand first, and both are
   // write-first, so a region completion or a slot start in the read's cycle
   // is forwarded into the read register.
-  logic                   demand_arrives;
   logic [   REGION_W-1:0] read_region;
   logic [CLEAR_SLOTS-1:0] read_bits;
   logic [   REGION_W-1:0] walk_region;
