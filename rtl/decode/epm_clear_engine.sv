@@ -140,6 +140,7 @@ module epm_clear_engine
   logic                   demand_arrives;
   epm_region_evt_t done_r;
   epm_region_evt_t current;
+  logic            demand_arrives;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
