@@ -32,8 +32,8 @@ bind epm_tracker_part epm_tracker_part_props #(
     .i_copy_index  (o_local_rd.write_index),
     .i_fwd_done    (i_fwd_done),
     .i_line_free   (i_line_free),
-    .i_line_index  (i_line_index),
-    .i_line_lane   (read_lane_r[i_line_index]),
+    .i_line_index  (line_index_r),
+    .i_line_lane   (read_lane_r[line_index_r]),
     .i_line_host   (o_line_host),
     .i_line_tag    (o_line_tag)
 );

@@ -22,7 +22,8 @@ module fv_epm_tracker_part
     input epm_col_issue_t col_issue,
     input epm_slot_evt_t  fwd_done,
     input epm_slot_evt_t  wr_data_done,
-    input epm_entry_t     line_index,
+    input logic           line_lookup,
+    input epm_entry_t     lookup_index,
     input logic           line_free
 );
 
@@ -35,6 +36,7 @@ module fv_epm_tracker_part
   logic             [ENTRIES-1:0] wr_blocked;
   epm_wb_write_t                  wb_write;
   epm_local_rd_t                  local_rd;
+  epm_entry_t                     line_index;
   logic                           line_entry_valid;
   logic                           line_scrub;
   logic                           line_old;
@@ -80,8 +82,10 @@ module fv_epm_tracker_part
       .o_local_rd        (local_rd),
       .i_fwd_done        (fwd_done),
       .i_wr_data_done    (wr_data_done),
-      .i_line_index      (line_index),
+      .i_line_lookup      (line_lookup),
+      .i_line_lookup_index(lookup_index),
       .i_line_free       (line_free),
+      .o_line_index      (line_index),
       .o_line_entry_valid(line_entry_valid),
       .o_line_scrub      (line_scrub),
       .o_line_old        (line_old),
@@ -167,7 +171,26 @@ module fv_epm_tracker_part
   m_fwd_done :
   assume property (@(posedge clk) !fwd_done.valid || (copies_r[fwd_done.index] != '0));
 
+  // The data path offers the index of an owed line once its output is free,
+  // and frees only the line that was looked up
+  logic line_held_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      line_held_r <= 1'b0;
+    end else if (line_lookup) begin
+      line_held_r <= 1'b1;
+    end else if (line_free) begin
+      line_held_r <= 1'b0;
+    end
+  end
+
+  m_lookup :
+  assume property (@(posedge clk)
+    !line_lookup || ((!line_held_r || line_free) && line_owed_r[lookup_index] &&
+                     !(line_held_r && (lookup_index == line_index))));
+
   m_line_free :
-  assume property (@(posedge clk) !line_free || line_owed_r[line_index]);
+  assume property (@(posedge clk) !line_free || (line_held_r && line_owed_r[line_index]));
 
 endmodule

@@ -25,10 +25,11 @@ module epm_datapath
     // Read bursts from the PHY interface
     input epm_rd_burst_t i_rd_burst,
 
-    // Checked lines to the tracker
-    output logic         o_line_valid,
-    output epm_dp_line_t o_line,
-    input  logic         i_line_ready,
+    // Checked lines to the tracker, each index offered ahead of its line
+    output epm_slot_evt_t o_line_next,
+    output logic          o_line_valid,
+    output epm_dp_line_t  o_line,
+    input  logic          i_line_ready,
 
     // ECC events
     output epm_err_report_t o_err_report
@@ -319,7 +320,11 @@ module epm_datapath
   logic                    rb_hold_taken;
   epm_line_t               rb_rd_data;
 
-  assign rb_push          = ecc_valid && !fresh_taken;
+  // A faulty line whose index was offered goes out from the correction stage
+  // and skips the queue.
+  logic late_r;
+
+  assign rb_push          = (direct && !fresh_taken) || (corr_valid_r && !late_r);
   assign rb_new.index     = ecc_line.index;
   assign rb_new.poison    = ecc_line.poison;
   assign rb_new.corrected = ecc_line.corrected;
@@ -381,16 +386,22 @@ module epm_datapath
   logic                       out_grant_valid;
   logic         [        1:0] out_grant_index;
   logic                       out_free;
+  logic                       out_take;
   logic                       fresh_ok;
+  logic                       late_nxt;
   logic                       out_valid_r;
   epm_dp_line_t               out_line_r;
   epm_dp_line_t               out_line_nxt;
   line_error_t                out_error_r;
   line_error_t                out_error_nxt;
+  epm_slot_evt_t              line_next;
 
-  // A fresh line may pass only when no DRAM line waits before it
-  assign fresh_ok = ecc_valid && !rb_hold_r && rb_empty;
+  // A fresh line may pass only when no DRAM line waits before it. The request
+  // does not wait for the syndrome, so that the index can be offered from
+  // registers in the burst's cycle.
+  assign fresh_ok = i_rd_burst.valid && !rb_hold_r && rb_empty;
   assign out_free = !out_valid_r || i_line_ready;
+  assign out_take = out_free && !late_r;
 
   assign out_req[OUT_DRAM] = rb_hold_r || fresh_ok;
   assign out_req[OUT_COPY] = copy_hold_r;
@@ -402,21 +413,42 @@ module epm_datapath
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_req        (out_req),
-      .i_advance    (out_free),
+      .i_advance    (out_take),
       .o_grant      (out_grant),
       .o_grant_index(out_grant_index),
       .o_grant_valid(out_grant_valid)
   );
 
-  assign rb_hold_taken = out_free && out_grant[OUT_DRAM] && rb_hold_r;
-  assign fresh_taken   = out_free && out_grant[OUT_DRAM] && !rb_hold_r;
-  assign copy_taken    = out_free && out_grant[OUT_COPY];
-  assign zero_taken    = out_free && out_grant[OUT_ZERO];
+  assign rb_hold_taken = out_take && out_grant[OUT_DRAM] && rb_hold_r;
+  assign fresh_taken   = out_take && out_grant[OUT_DRAM] && !rb_hold_r;
+  assign copy_taken    = out_take && out_grant[OUT_COPY];
+  assign zero_taken    = out_take && out_grant[OUT_ZERO];
 
+  // A fresh line taken with a faulty beat leaves the output empty for one
+  // cycle and follows from the correction stage. No index is offered in that
+  // cycle, so the tracker keeps the entry it looked up.
+  assign late_nxt = fresh_taken && syndrome_bad;
+
+  // ---- Early index ----
+  always_comb begin
+    line_next.valid = out_grant_valid && !late_r;
+    unique case (out_grant_index)
+      2'(OUT_COPY): line_next.index = copy_hold_index_r;
+      2'(OUT_ZERO): line_next.index = zero_head;
+      default:      line_next.index = rb_hold_r ? rb_hold_tag_r.index : i_rd_burst.index;
+    endcase
+  end
+
+  assign o_line_next = line_next;
+
+  // ---- Output register ----
   always_comb begin
     out_line_nxt  = out_line_r;
     out_error_nxt = out_error_r;
-    if (rb_hold_taken) begin
+    if (late_r) begin
+      out_line_nxt  = ecc_line;
+      out_error_nxt = ecc_error;
+    end else if (rb_hold_taken) begin
       out_line_nxt.index     = rb_hold_tag_r.index;
       out_line_nxt.poison    = rb_hold_tag_r.poison;
       out_line_nxt.corrected = rb_hold_tag_r.corrected;
@@ -443,8 +475,14 @@ module epm_datapath
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_valid_r <= 1'b0;
-    end else if (out_free) begin
-      out_valid_r <= out_grant_valid;
+      late_r      <= 1'b0;
+    end else begin
+      late_r <= late_nxt;
+      if (late_r) begin
+        out_valid_r <= 1'b1;
+      end else if (out_free) begin
+        out_valid_r <= out_grant_valid && !late_nxt;
+      end
     end
   end
 
@@ -511,6 +549,25 @@ module epm_datapath
   a_burst_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_burst.valid |=> !i_rd_burst.valid)
   else $error("epm_datapath: read bursts in two consecutive cycles");
+
+  a_late_line_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      late_r |-> corr_valid_r && !out_valid_r && !i_rd_burst.valid && !line_next.valid)
+  else $error("epm_datapath: late line without its correction or beside another line");
+
+  a_next_index_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      line_next.valid && out_free && !late_nxt |=> o_line_valid && o_line.index == $past(
+      line_next.index
+  ))
+  else $error("epm_datapath: line differs from the index offered for it");
+
+  a_late_index_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      late_nxt |=> ##1 o_line_valid && o_line.index == $past(
+      line_next.index, 2
+  ))
+  else $error("epm_datapath: corrected line differs from the index offered for it");
 
   a_line_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

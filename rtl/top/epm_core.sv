@@ -126,6 +126,7 @@ module epm_core
   epm_local_rd_t      [SUBCHANNELS-1:0]                   local_rd;
   epm_slot_evt_t      [SUBCHANNELS-1:0]                   fwd_done;
   epm_slot_evt_t      [SUBCHANNELS-1:0]                   wr_data_done;
+  epm_slot_evt_t      [SUBCHANNELS-1:0]                   dp_line_next;
   logic               [SUBCHANNELS-1:0]                   dp_line_valid;
   epm_dp_line_t       [SUBCHANNELS-1:0]                   dp_line;
   logic               [SUBCHANNELS-1:0]                   dp_line_ready;
@@ -315,6 +316,7 @@ module epm_core
       .o_local_rd     (local_rd),
       .i_fwd_done     (fwd_done),
       .i_wr_data_done (wr_data_done),
+      .i_dp_line_next (dp_line_next),
       .i_dp_line_valid(dp_line_valid),
       .i_dp_line      (dp_line),
       .o_dp_line_ready(dp_line_ready),
@@ -407,6 +409,7 @@ module epm_core
         .i_local_rd  (local_rd[sc]),
         .o_fwd_done  (fwd_done[sc]),
         .i_rd_burst  (rd_burst[sc]),
+        .o_line_next (dp_line_next[sc]),
         .o_line_valid(dp_line_valid[sc]),
         .o_line      (dp_line[sc]),
         .i_line_ready(dp_line_ready[sc]),

@@ -45,6 +45,7 @@ module epm_tracker
     output epm_local_rd_t [SUBCHANNELS-1:0] o_local_rd,
     input  epm_slot_evt_t [SUBCHANNELS-1:0] i_fwd_done,
     input  epm_slot_evt_t [SUBCHANNELS-1:0] i_wr_data_done,
+    input  epm_slot_evt_t [SUBCHANNELS-1:0] i_dp_line_next,
     input  logic          [SUBCHANNELS-1:0] i_dp_line_valid,
     input  epm_dp_line_t  [SUBCHANNELS-1:0] i_dp_line,
     output logic          [SUBCHANNELS-1:0] o_dp_line_ready,
@@ -159,6 +160,8 @@ module epm_tracker
   epm_line_t      [SUBCHANNELS-1:0]             part_data;
   logic           [SUBCHANNELS-1:0]             part_zero;
   logic           [SUBCHANNELS-1:0]             line_free;
+  logic           [SUBCHANNELS-1:0]             line_lookup;
+  epm_entry_t     [SUBCHANNELS-1:0]             line_index;
   logic           [SUBCHANNELS-1:0]             line_entry_valid;
   logic           [SUBCHANNELS-1:0]             line_scrub;
   logic           [SUBCHANNELS-1:0]             line_old;
@@ -210,8 +213,10 @@ module epm_tracker
         .o_local_rd        (o_local_rd[sc]),
         .i_fwd_done        (i_fwd_done[sc]),
         .i_wr_data_done    (i_wr_data_done[sc]),
-        .i_line_index      (i_dp_line[sc].index),
+        .i_line_lookup      (line_lookup[sc]),
+        .i_line_lookup_index(i_dp_line_next[sc].index),
         .i_line_free       (line_free[sc]),
+        .o_line_index      (line_index[sc]),
         .o_line_entry_valid(line_entry_valid[sc]),
         .o_line_scrub      (line_scrub[sc]),
         .o_line_old        (line_old[sc]),
@@ -281,7 +286,9 @@ module epm_tracker
 
   // ---- Response moves ----
   // Each lane takes one line a cycle, round robin over the subchannels. Scrub
-  // lines and lines of an old lane generation are consumed at once.
+  // lines and lines of an old lane generation are consumed at once. The read
+  // entry of a line was looked up a cycle ahead from its early index, which is
+  // taken whenever the data path output is free for the line behind it.
   logic [SUBCHANNELS-1:0]                  to_scrub;
   logic [SUBCHANNELS-1:0]                  to_drop;
   logic [     NLANES-1:0][SUBCHANNELS-1:0] lane_request;
@@ -332,6 +339,10 @@ module epm_tracker
 
   assign line_free       = to_scrub | to_drop | lane_taken;
   assign o_dp_line_ready = line_free;
+
+  for (genvar sc = 0; sc < SUBCHANNELS; sc++) begin : g_lookup
+    assign line_lookup[sc] = i_dp_line_next[sc].valid && (!i_dp_line_valid[sc] || line_free[sc]);
+  end
 
   // ---- Scrub lines ----
   always_comb begin
@@ -425,6 +436,11 @@ module epm_tracker
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_dp_line_valid[sc] |-> line_entry_valid[sc])
     else $error("epm_tracker: data path line %0d for a free read entry", sc);
+
+    a_line_looked_up :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dp_line_valid[sc] |-> i_dp_line[sc].index == line_index[sc])
+    else $error("epm_tracker: data path line %0d is not the entry looked up for it", sc);
   end
 
   for (genvar lane = 0; lane < NLANES; lane++) begin : g_lane_checks

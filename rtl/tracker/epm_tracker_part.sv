@@ -40,9 +40,11 @@ module epm_tracker_part
     input  epm_slot_evt_t i_fwd_done,
     input  epm_slot_evt_t i_wr_data_done,
 
-    // Read entry of the line now offered by the data path
-    input  epm_entry_t                  i_line_index,
+    // Read entry of the next line, looked up from its early index
+    input  logic                        i_line_lookup,
+    input  epm_entry_t                  i_line_lookup_index,
     input  logic                        i_line_free,
+    output epm_entry_t                  o_line_index,
     output logic                        o_line_entry_valid,
     output logic                        o_line_scrub,
     output logic                        o_line_old,
@@ -89,6 +91,17 @@ module epm_tracker_part
   logic           [  PIN_W-1:0] write_pins_r     [ENTRIES];
   epm_lane_t                    write_lane_r     [ENTRIES];
 
+  // ---- Looked-up line entry ----
+  epm_entry_t     line_index_r;
+  logic           line_entry_valid_r;
+  logic           line_scrub_r;
+  logic           line_gen_r;
+  logic           [NLANES-1:0] line_route_r;
+  epm_host_t      line_host_r;
+  epm_tag_t       line_tag_r;
+  epm_class_e     line_cls_r;
+  epm_dram_addr_t line_dram_r;
+
   // ---- Events ----
   logic           [ENTRIES-1:0] read_issue;
   logic           [ENTRIES-1:0] write_issue;
@@ -102,7 +115,7 @@ module epm_tracker_part
     assign issue          = i_col_issue.valid && (int'(i_col_issue.index) == i);
     assign read_issue[i]  = issue && !i_col_issue.is_write;
     assign write_issue[i] = issue && i_col_issue.is_write;
-    assign line_free[i]   = i_line_free && (int'(i_line_index) == i);
+    assign line_free[i]   = i_line_free && (int'(line_index_r) == i);
     assign fwd_done[i]    = i_fwd_done.valid && (int'(i_fwd_done.index) == i);
     assign data_done[i]   = i_wr_data_done.valid && (int'(i_wr_data_done.index) == i);
   end
@@ -421,25 +434,48 @@ module epm_tracker_part
   assign o_free_write = free_write_r;
 
   // ---- Line lookup ----
-  // The index of the offered line selects registered bits only, and the lane
-  // generations are compared after the select, one per lane.
-  logic [ NLANES-1:0] line_route;
-  logic               line_gen;
-  logic [ NLANES-1:0] line_current;
+  // The entry is looked up from the early index and held until the next
+  // lookup, which the data path offers only once the line has been taken.
+  // The lane generations are compared when the line arrives, one per lane.
+  logic [NLANES-1:0] line_current;
   logic [ENTRIES-1:0] read_old;
 
-  assign line_route         = read_route_r[i_line_index];
-  assign line_gen           = read_gen_r[i_line_index];
-  assign line_current       = ~(i_lane_gen ^{NLANES{line_gen}});
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      line_index_r       <= '0;
+      line_entry_valid_r <= 1'b0;
+      line_scrub_r       <= 1'b0;
+      line_gen_r         <= 1'b0;
+      line_route_r       <= '0;
+    end else if (i_line_lookup) begin
+      line_index_r       <= i_line_lookup_index;
+      line_entry_valid_r <= read_valid_r[i_line_lookup_index];
+      line_scrub_r       <= read_scrub_r[i_line_lookup_index];
+      line_gen_r         <= read_gen_r[i_line_lookup_index];
+      line_route_r       <= read_route_r[i_line_lookup_index];
+    end
+  end
 
-  assign o_line_entry_valid = read_valid_r[i_line_index];
-  assign o_line_scrub       = read_scrub_r[i_line_index];
-  assign o_line_old         = ((line_route & ~line_current) != '0);
-  assign o_line_route       = line_route & line_current;
-  assign o_line_host        = read_host_r[i_line_index];
-  assign o_line_tag         = read_tag_r[i_line_index];
-  assign o_line_cls         = read_cls_r[i_line_index];
-  assign o_line_dram        = read_line_r[i_line_index];
+  always_ff @(posedge i_clk) begin
+    if (i_line_lookup) begin
+      line_host_r <= read_host_r[i_line_lookup_index];
+      line_tag_r  <= read_tag_r[i_line_lookup_index];
+      line_cls_r  <= read_cls_r[i_line_lookup_index];
+      line_dram_r <= read_line_r[i_line_lookup_index];
+    end
+  end
+
+  assign line_current       = ~(i_lane_gen ^ {NLANES{line_gen_r}});
+
+  assign o_line_index       = line_index_r;
+  assign o_line_entry_valid = line_entry_valid_r;
+  assign o_line_scrub       = line_scrub_r;
+  assign o_line_old         = ((line_route_r & ~line_current) != '0);
+  assign o_line_route       = line_route_r & line_current;
+  assign o_line_host        = line_host_r;
+  assign o_line_tag         = line_tag_r;
+  assign o_line_cls         = line_cls_r;
+  assign o_line_dram        = line_dram_r;
 
   // ---- Drain and port status ----
   for (genvar i = 0; i < ENTRIES; i++) begin : g_old
@@ -535,8 +571,13 @@ module epm_tracker_part
 
   a_line_free_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_line_free |-> read_valid_r[i_line_index] && !read_needs_rd_r[i_line_index])
+    i_line_free |-> read_valid_r[line_index_r] && !read_needs_rd_r[line_index_r])
   else $error("epm_tracker_part: read entry freed twice or before its RD");
+
+  a_lookup_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_line_lookup |-> read_valid_r[i_line_lookup_index] && !read_alloc[i_line_lookup_index])
+  else $error("epm_tracker_part: early index for a free read entry");
 
   a_free_read_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(free_read_r) == $countones(

@@ -11,6 +11,7 @@ module tb_epm_datapath;
   import epm_ddr5_ref_cfg::*;
   import epm_tb_util_pkg::epm_rng;
   import epm_tb_util_pkg::watchdog;
+  import epm_secded_ref_pkg::*;
 
   // ==========================================================================
   // Settings
@@ -42,59 +43,6 @@ module tb_epm_datapath;
   localparam int READ_ZERO = 2;
 
   // ==========================================================================
-  // Reference SEC-DED
-  // ==========================================================================
-
-  // Written from the code definition: data bit 8m+i has the weight-3 group
-  // pattern m rotated left by i, check bit r has the column 1 << r, and the
-  // syndrome is the sum of the columns of every set bit of the beat.
-  localparam logic [7:0] GROUP_PATTERN[4] = '{
-      8'b0000_0111,
-      8'b0000_1011,
-      8'b0001_0011,
-      8'b0001_0101
-  };
-
-  function automatic logic [7:0] ref_column(input int position);
-    logic [7:0] pattern;
-    int         turn;
-    if (position >= DATA_BEAT_W) return 8'(1) << (position - DATA_BEAT_W);
-    pattern = GROUP_PATTERN[position/8];
-    turn    = position % 8;
-    return 8'((pattern << turn) | (pattern >> (8 - turn)));
-  endfunction
-
-  function automatic logic [7:0] ref_syndrome(input epm_beat_t beat);
-    logic [7:0] syndrome;
-    syndrome = '0;
-    for (int position = 0; position < BEAT_W; position++) begin
-      if (beat[position]) syndrome ^= ref_column(position);
-    end
-    return syndrome;
-  endfunction
-
-  function automatic epm_beat_t ref_encode(input logic [DATA_BEAT_W-1:0] data);
-    epm_beat_t beat;
-    beat = {8'h00, data};
-    beat[BEAT_W-1:DATA_BEAT_W] = ref_syndrome(beat);
-    return beat;
-  endfunction
-
-  // Bit position that a syndrome names, or -1 when none does
-  function automatic int ref_locate(input logic [7:0] syndrome);
-    for (int position = 0; position < BEAT_W; position++) begin
-      if (ref_column(position) == syndrome) return position;
-    end
-    return -1;
-  endfunction
-
-  function automatic epm_burst_t ref_encode_line(input epm_line_t line);
-    epm_burst_t burst;
-    for (int k = 0; k < BURST_BEATS; k++) burst[k] = ref_encode(line[k*DATA_BEAT_W+:DATA_BEAT_W]);
-    return burst;
-  endfunction
-
-  // ==========================================================================
   // Clock, watchdog and DUT
   // ==========================================================================
 
@@ -123,6 +71,7 @@ module tb_epm_datapath;
   epm_wb_write_t                          wb_write;
   epm_local_rd_t                          local_rd;
   epm_slot_evt_t                          fwd_done;
+  epm_slot_evt_t                          line_next;
   logic                                   line_valid;
   epm_dp_line_t                           line;
   logic                                   line_ready;
@@ -157,6 +106,7 @@ module tb_epm_datapath;
       .i_local_rd  (local_rd),
       .o_fwd_done  (fwd_done),
       .i_rd_burst  (rd_burst),
+      .o_line_next (line_next),
       .o_line_valid(line_valid),
       .o_line      (line),
       .i_line_ready(line_ready),
@@ -314,7 +264,14 @@ module tb_epm_datapath;
   longint n_resets;
   longint n_first_cycle;
   longint n_stalls;
+  longint n_late;
   longint n_slot_pairs[4];
+
+  // Tracker lookup model
+  bit     looked_valid;
+  int     looked_index;
+  bit     offer_taken;
+  bit     late_cycle;
 
   // ==========================================================================
   // Helpers
@@ -506,6 +463,9 @@ module tb_epm_datapath;
   endfunction
 
   function automatic void wipe_transactions();
+    looked_valid = 1'b0;
+    offer_taken  = 1'b0;
+    late_cycle   = 1'b0;
     for (int i = 0; i < PART_ENTRIES; i++) begin
       w_busy[i] = 1'b0;
       r_busy[i] = 1'b0;
@@ -591,6 +551,31 @@ module tb_epm_datapath;
         $fatal(1, "cycle %0d: read entry %0d (kind %0d, issued %b) waits since cycle %0d", cyc, i,
                r_kind[i], r_issued[i], r_start[i]);
       end
+    end
+  endtask
+
+  // The tracker looks up the entry of every index taken while the output is
+  // free, and the line that follows must be that entry. A line missing in
+  // the cycle after its index is a corrected line, which comes one cycle late
+  // with no index offered in between.
+  task automatic check_early_index();
+    if (line_valid && (!looked_valid || int'(line.index) != looked_index)) begin
+      $fatal(1, "cycle %0d: line for entry %0d, but entry %0d was looked up", cyc, line.index,
+             looked_index);
+    end
+    if (late_cycle) begin
+      if (!line_valid) $fatal(1, "cycle %0d: late line did not come", cyc);
+      late_cycle = 1'b0;
+    end
+    if (offer_taken && !line_valid) begin
+      if (line_next.valid) $fatal(1, "cycle %0d: index offered while a late line is due", cyc);
+      late_cycle = 1'b1;
+      n_late++;
+    end
+    offer_taken = line_next.valid && (!line_valid || line_ready);
+    if (offer_taken) begin
+      looked_valid = 1'b1;
+      looked_index = int'(line_next.index);
     end
   endtask
 
@@ -900,6 +885,7 @@ module tb_epm_datapath;
     report_due = 1'b0;
     if (!reset_now && rst_n) begin
       latency_watch();
+      check_early_index();
       if (line_valid && line_ready) take_line();
       if (line_valid && !line_ready) n_stalls++;
     end
@@ -1128,6 +1114,7 @@ module tb_epm_datapath;
     $display("%0d faults injected, %0d CE and %0d UE reports checked", n_injected, n_ce, n_ue);
     $display("%0d back-to-back bursts, %0d output stalls, %0d resets, %0d first-cycle accesses",
              n_back_to_back, n_stalls, n_resets, n_first_cycle);
+    $display("%0d corrected lines a cycle behind their early index", n_late);
     $display("burst start pairs: %0d %0d %0d %0d", n_slot_pairs[0], n_slot_pairs[1],
              n_slot_pairs[2], n_slot_pairs[3]);
 
@@ -1139,7 +1126,7 @@ module tb_epm_datapath;
       $fatal(1, "correction should add exactly one cycle");
     end
     if (n_ce == 0 || n_ue == 0 || n_copies == 0 || n_zeros == 0 || n_back_to_back == 0 ||
-        n_stalls == 0 || n_resets == 0 || n_first_cycle == 0 || n_slot_pairs[0] == 0 ||
+        n_stalls == 0 || n_late == 0 || n_resets == 0 || n_first_cycle == 0 || n_slot_pairs[0] == 0 ||
         n_slot_pairs[1] == 0 || n_slot_pairs[2] == 0 || n_slot_pairs[3] == 0) begin
       $fatal(1, "stimulus missed a case");
     end

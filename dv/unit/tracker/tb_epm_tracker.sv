@@ -56,6 +56,7 @@ module tb_epm_tracker;
   epm_local_rd_t    [         SC-1:0]              local_rd;
   epm_slot_evt_t    [         SC-1:0]              fwd_done;
   epm_slot_evt_t    [         SC-1:0]              wr_data_done;
+  epm_slot_evt_t    [         SC-1:0]              dp_line_next;
   logic             [         SC-1:0]              dp_line_valid;
   epm_dp_line_t     [         SC-1:0]              dp_line;
   logic             [         SC-1:0]              dp_line_ready;
@@ -93,6 +94,7 @@ module tb_epm_tracker;
       .o_local_rd     (local_rd),
       .i_fwd_done     (fwd_done),
       .i_wr_data_done (wr_data_done),
+      .i_dp_line_next (dp_line_next),
       .i_dp_line_valid(dp_line_valid),
       .i_dp_line      (dp_line),
       .o_dp_line_ready(dp_line_ready),
@@ -167,6 +169,17 @@ module tb_epm_tracker;
   epm_local_rd_t local_req[SC][$];
   int ready_index[SC][$];
   epm_line_t ready_data[SC][$];
+
+  // Data path output register. The next line's index is offered a cycle
+  // ahead, and one line in eight comes a cycle late, as a corrected line does,
+  // with no index offered in between.
+  bit out_valid[SC];
+  int out_index[SC];
+  epm_line_t out_data[SC];
+  bit late_wait[SC];
+  int late_index[SC];
+  epm_line_t late_data[SC];
+  int late_lines = 0;
 
   // Expectations for registered outputs
   epm_short_rsp_t [1:0] rsp_expect;
@@ -956,11 +969,16 @@ module tb_epm_tracker;
           ready_data[sc].push_back(line_data[sc].pop_front());
         end
 
-        dp_line_valid[sc] = (ready_index[sc].size() > 0);
+        dp_line_valid[sc] = out_valid[sc];
         dp_line[sc]       = '0;
-        if (dp_line_valid[sc]) begin
-          dp_line[sc].index = epm_entry_t'(ready_index[sc][0]);
-          dp_line[sc].data  = ready_data[sc][0];
+        if (out_valid[sc]) begin
+          dp_line[sc].index = epm_entry_t'(out_index[sc]);
+          dp_line[sc].data  = out_data[sc];
+        end
+        dp_line_next[sc] = '0;
+        if (!late_wait[sc] && ready_index[sc].size() > 0) begin
+          dp_line_next[sc].valid = 1'b1;
+          dp_line_next[sc].index = epm_entry_t'(ready_index[sc][0]);
         end
       end
 
@@ -1395,6 +1413,35 @@ module tb_epm_tracker;
     held = next_held;
   endtask
 
+  // ---- Data path output ----
+  task automatic advance_output(int sc);
+    bit free;
+    free = !dp_line_valid[sc] || dp_line_ready[sc];
+    if (dp_line_valid[sc] && dp_line_ready[sc]) out_valid[sc] = 1'b0;
+    if (late_wait[sc]) begin
+      out_valid[sc] = 1'b1;
+      out_index[sc] = late_index[sc];
+      out_data[sc]  = late_data[sc];
+      late_wait[sc] = 1'b0;
+    end else if (free && dp_line_next[sc].valid) begin
+      int        index;
+      epm_line_t data;
+      index = ready_index[sc].pop_front();
+      data  = ready_data[sc].pop_front();
+      if (index != int'(dp_line_next[sc].index)) fail("early index model out of step");
+      if (rng.below(8) == 0) begin
+        late_wait[sc]  = 1'b1;
+        late_index[sc] = index;
+        late_data[sc]  = data;
+        late_lines++;
+      end else begin
+        out_valid[sc] = 1'b1;
+        out_index[sc] = index;
+        out_data[sc]  = data;
+      end
+    end
+  endtask
+
   // ---- Monitor: lines ----
   task automatic monitor_lines();
     int        expect_lane[$];
@@ -1406,9 +1453,9 @@ module tb_epm_tracker;
     scrub_seen  = 1'b0;
     for (int sc = 0; sc < SC; sc++) begin
       int index;
+      advance_output(sc);
       if (!(dp_line_valid[sc] && dp_line_ready[sc])) continue;
-      index = ready_index[sc].pop_front();
-      void'(ready_data[sc].pop_front());
+      index = int'(dp_line[sc].index);
       if (!rd_live[sc][index]) fail("line taken for a free read entry");
       if (rd_scrub[sc][index]) begin
         scrub_seen = 1'b1;
@@ -1517,6 +1564,7 @@ module tb_epm_tracker;
     col_issue     = '0;
     fwd_done      = '0;
     wr_data_done  = '0;
+    dp_line_next  = '0;
     dp_line_valid = '0;
     dp_line       = '0;
     line_ready    = '0;
@@ -1601,11 +1649,12 @@ module tb_epm_tracker;
     // Every feature must have been exercised
     if (forwards < 50 || zero_fills < 50 || rejects < 50 || drops < 5 || scrub_reads < 5 ||
         scrub_wb_dropped < 1 || scrub_writebacks - scrub_wb_dropped < 1 || clears_admitted != SC * 2 ||
-        clear_stage != 2 || lane_resets < 3 || epoch_flips < 10) begin
+        clear_stage != 2 || lane_resets < 3 || epoch_flips < 10 || late_lines < 50) begin
       fail($sformatf(
            {
              "coverage too low: forwards %0d zero fills %0d rejects %0d drops %0d scrub reads %0d",
-             " write-backs %0d dropped %0d clears %0d stage %0d lane resets %0d epoch flips %0d"
+             " write-backs %0d dropped %0d clears %0d stage %0d lane resets %0d epoch flips %0d",
+             " late lines %0d"
            },
            forwards,
            zero_fills,
@@ -1617,7 +1666,8 @@ module tb_epm_tracker;
            clears_admitted,
            clear_stage,
            lane_resets,
-           epoch_flips
+           epoch_flips,
+           late_lines
            ));
     end
 
@@ -1625,6 +1675,7 @@ module tb_epm_tracker;
              reads_admitted, writes_admitted, forwards, zero_fills, rejects);
     $display("tb_epm_tracker: %0d lines, %0d old-generation drops in %0d lane resets",
              lines_delivered, drops, lane_resets);
+    $display("tb_epm_tracker: %0d lines a cycle behind their early index", late_lines);
     $display("tb_epm_tracker: %0d scrub reads, %0d write-backs, %0d dropped, %0d clears",
              scrub_reads, scrub_writebacks, scrub_wb_dropped, clears_admitted);
     $display("TEST PASSED");
