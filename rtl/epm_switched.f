@@ -3,6 +3,7 @@ rtl/pkg/epm_reg_pkg.sv
 rtl/common/epm_sync.sv
 rtl/common/epm_reset_sync.sv
 rtl/common/epm_fifo.sv
+rtl/common/epm_ram_dual_clock.sv
 rtl/common/epm_cdc_fifo.sv
 rtl/common/epm_ram_1r1w.sv
 rtl/common/epm_rr_arb.sv

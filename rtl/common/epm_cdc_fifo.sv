@@ -160,12 +160,43 @@ module epm_cdc_fifo #(
   end
 
   // ---- Storage ----
-  logic [WIDTH-1:0] slot_r[DEPTH];
+  // A store over 4,096 bits sits in the RAM wrapper. Its read register is
+  // loaded on every read clock with the slot that the read pointer names after
+  // that edge, so the head is ready in the cycle the pointer shows it. A slot
+  // is written at least one read clock before the synchronized write pointer
+  // shows it, and a read of a slot not yet shown is never used.
+  localparam int RAM_MIN_BITS = 4096;
+  localparam bit RAM = (WIDTH * DEPTH) > RAM_MIN_BITS;
 
-  always_ff @(posedge i_wr_clk) begin
-    if (push_ok) begin
-      slot_r[wr_bin_r[DEPTH_LOG2-1:0]] <= i_wr_data;
+  logic [DEPTH_LOG2-1:0] rd_addr_nxt;
+
+  if (RAM) begin : g_ram
+    epm_ram_dual_clock #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) u_slots (
+        .i_wr_clk (i_wr_clk),
+        .i_wr_en  (push_ok),
+        .i_wr_addr(wr_bin_r[DEPTH_LOG2-1:0]),
+        .i_wr_data(i_wr_data),
+        .i_rd_clk (i_rd_clk),
+        .i_rd_en  (1'b1),
+        .i_rd_addr(rd_addr_nxt),
+        .o_rd_data(o_rd_data)
+    );
+  end else begin : g_flops
+    logic [WIDTH-1:0] slot_r[DEPTH];
+
+    always_ff @(posedge i_wr_clk) begin
+      if (push_ok) begin
+        slot_r[wr_bin_r[DEPTH_LOG2-1:0]] <= i_wr_data;
+      end
     end
+
+    assign o_rd_data = slot_r[rd_bin_r[DEPTH_LOG2-1:0]];
+
+    logic unused_rd_addr;
+    assign unused_rd_addr = ^rd_addr_nxt;
   end
 
   // ---- Read side control ----
@@ -227,7 +258,8 @@ module epm_cdc_fifo #(
     end
   end
 
-  assign o_rd_data = slot_r[rd_bin_r[DEPTH_LOG2-1:0]];
+  assign rd_addr_nxt = rd_clear ? '0 :
+      pop_ok ? rd_bin_nxt[DEPTH_LOG2-1:0] : rd_bin_r[DEPTH_LOG2-1:0];
 
   // ---- Crossings into the read side ----
   epm_sync #(

@@ -141,68 +141,88 @@ module epm_host_credit
     end
   end
 
-  // ---- Overflow check ----
+  // ---- Counter updates ----
+  // Every counter takes the uses and returns of a cycle into a register per
+  // host and class and adds them in the next cycle, so no late pick or check
+  // reaches an adder. The sum of a counter and its registered events is its
+  // current value, and the views that the picks read are chosen from compares
+  // of that sum prepared for each number of late events. Events that arrive
+  // in the current cycle are counted a cycle later, which only delays a credit.
+  localparam int USED_W = 2;
+  localparam int FREED_W = 3;
+
   logic [LANES-1:0][  KEY_W-1:0] check_key;
   logic [ KEYS-1:0][COUNT_W-1:0] in_use_r;
-  logic [ KEYS-1:0][COUNT_W-1:0] in_use_nxt;
+  logic [ KEYS-1:0][COUNT_W-1:0] in_use_now;
+  logic [ KEYS-1:0][ USED_W-1:0] used;
+  logic [ KEYS-1:0][ USED_W-1:0] used_r;
+  logic [ KEYS-1:0][FREED_W-1:0] freed;
+  logic [ KEYS-1:0][FREED_W-1:0] freed_r;
 
+  for (genvar k = 0; k < KEYS; k++) begin : g_in_use_now
+    assign in_use_now[k] = in_use_r[k] + COUNT_W'(used_r[k]) - COUNT_W'(freed_r[k]);
+  end
+
+  // ---- Overflow check ----
   always_comb begin
     check_key    = '0;
     o_check_room = '0;
     for (int l = 0; l < LANES; l++) begin
-      logic [COUNT_W-1:0] used;
+      logic [COUNT_W-1:0] count;
 
       check_key[l] = key_of(i_check_host[l], i_check_lat[l]);
-      used = in_use_r[check_key[l]];
+      count = in_use_now[check_key[l]];
       for (int j = 0; j < l; j++) begin
         if (i_check_valid[j] && o_check_room[j] && (check_key[j] == check_key[l])) begin
-          used = used + 1'b1;
+          count = count + 1'b1;
         end
       end
-      o_check_room[l] = (used < COUNT_W'(limit_r[check_key[l]]));
+      o_check_room[l] = (count < COUNT_W'(limit_r[check_key[l]]));
     end
   end
 
   // ---- Credits in use ----
-  // Every counter adds its own uses and returns of the cycle in one step.
   always_comb begin
     for (int k = 0; k < KEYS; k++) begin
-      logic [1:0] used;
-      logic [1:0] freed;
-
-      used  = '0;
-      freed = '0;
+      used[k]  = '0;
+      freed[k] = '0;
       for (int l = 0; l < LANES; l++) begin
         if (i_check_valid[l] && o_check_room[l] && (check_key[l] == KEY_W'(k))) begin
-          used = used + 1'b1;
+          used[k] = used[k] + 1'b1;
         end
         if (error_valid_r[l] && (error_key_r[l] == KEY_W'(k))) begin
-          freed = freed + 1'b1;
+          freed[k] = freed[k] + 1'b1;
         end
       end
       for (int e = 0; e < 2; e++) begin
         if (evt_mine[e] && (evt_key[e] == KEY_W'(k))) begin
-          freed = freed + 1'b1;
+          freed[k] = freed[k] + 1'b1;
         end
       end
-      in_use_nxt[k] = in_use_r[k] + COUNT_W'(used) - COUNT_W'(freed);
-    end
-    if (i_flush) begin
-      in_use_nxt = '0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       in_use_r <= '0;
+      used_r   <= '0;
+      freed_r  <= '0;
     end else begin
-      in_use_r <= in_use_nxt;
+      in_use_r <= in_use_now;
+      used_r   <= used;
+      freed_r  <= freed;
     end
   end
 
   // ---- Credits to return ----
+  localparam int SENT_W = 2;
+
   logic [ KEYS-1:0][COUNT_W-1:0] pending_r;
-  logic [ KEYS-1:0][COUNT_W-1:0] pending_nxt;
+  logic [ KEYS-1:0][COUNT_W-1:0] pending_now;
+  logic [ KEYS-1:0][FREED_W-1:0] gained;
+  logic [ KEYS-1:0][FREED_W-1:0] gained_r;
+  logic [ KEYS-1:0][ SENT_W-1:0] sent;
+  logic [ KEYS-1:0][ SENT_W-1:0] sent_r;
   logic [LANES-1:0][   KEYS-1:0] return_req_r;
   logic [LANES-1:0][   KEYS-1:0] return_grant;
   logic [LANES-1:0]              return_valid;
@@ -226,97 +246,119 @@ module epm_host_credit
     assign o_return_data[l].cls  = return_key[l][0] ? CLASS_LAT : CLASS_BW;
   end
 
+  for (genvar k = 0; k < KEYS; k++) begin : g_pending_now
+    assign pending_now[k] = pending_r[k] + COUNT_W'(gained_r[k]) - COUNT_W'(sent_r[k]);
+  end
+
   always_comb begin
     for (int k = 0; k < KEYS; k++) begin
-      logic [2:0] gained;
-      logic [1:0] sent;
-
-      gained = '0;
-      sent   = '0;
+      gained[k] = '0;
+      sent[k]   = '0;
       for (int e = 0; e < 2; e++) begin
         if (evt_mine[e] && (evt_key[e] == KEY_W'(k))) begin
-          gained = gained + 1'b1;
+          gained[k] = gained[k] + 1'b1;
         end
       end
       for (int l = 0; l < LANES; l++) begin
         if (error_valid_r[l] && (error_key_r[l] == KEY_W'(k))) begin
-          gained = gained + 1'b1;
+          gained[k] = gained[k] + 1'b1;
         end
         if (o_return_push[l] && return_grant[l][k]) begin
-          sent = sent + 1'b1;
+          sent[k] = sent[k] + 1'b1;
         end
       end
-      pending_nxt[k] = pending_r[k] + COUNT_W'(gained) - COUNT_W'(sent);
-    end
-    if (i_flush) begin
-      pending_nxt = i_open_start ? advertise : '0;
     end
   end
 
   // The primary lane asks for every counter that holds a credit, the other
-  // lane only for those holding two.
+  // lane only for those holding two. A flush that opens the port loads the
+  // advertised allocation.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pending_r    <= '0;
+      gained_r     <= '0;
+      sent_r       <= '0;
       return_req_r <= '0;
-    end else begin
-      pending_r <= pending_nxt;
+    end else if (i_flush) begin
+      pending_r <= i_open_start ? advertise : '0;
+      gained_r  <= '0;
+      sent_r    <= '0;
       for (int l = 0; l < LANES; l++) begin
         for (int k = 0; k < KEYS; k++) begin
-          return_req_r[l][k] <= ((LANES == 1) || (primary_nxt == 1'(l))) ?
-              (pending_nxt[k] != '0) : (pending_nxt[k] > COUNT_W'(1));
+          return_req_r[l][k] <= i_open_start &&
+              (advertise[k] >= (((LANES == 1) || (primary_nxt == 1'(l))) ? COUNT_W'(1) : COUNT_W'(2)));
+        end
+      end
+    end else begin
+      pending_r <= pending_now;
+      gained_r  <= gained;
+      sent_r    <= sent;
+      for (int l = 0; l < LANES; l++) begin
+        for (int k = 0; k < KEYS; k++) begin
+          logic [COUNT_W:0] need;
+
+          need = ((LANES == 1) || (primary_nxt == 1'(l))) ? (COUNT_W + 1)'(1) : (COUNT_W + 1)'(2);
+          unique case (sent[k])
+            2'd0:    return_req_r[l][k] <= ({1'b0, pending_now[k]} >= need);
+            2'd1:    return_req_r[l][k] <= ({1'b0, pending_now[k]} >= need + 1'b1);
+            default: return_req_r[l][k] <= ({1'b0, pending_now[k]} >= need + (COUNT_W + 1)'(2));
+          endcase
         end
       end
     end
   end
 
   // ---- Response credits ----
-  // The grants from the host arrive early and are added first. The takes come
-  // late from the response pick, so the counter and each lane's view choose
-  // among values prepared for zero, one or two takes.
+  // The grants from the host and the takes of the response pick are counted
+  // the same way.
   logic [HOSTS-1:0][RSP_CREDIT_W-1:0] rsp_credit_r;
-  logic [HOSTS-1:0][RSP_CREDIT_W-1:0] rsp_credit_nxt;
-  logic [HOSTS-1:0][RSP_CREDIT_W-1:0] granted;
+  logic [HOSTS-1:0][RSP_CREDIT_W-1:0] rsp_now;
+  logic [HOSTS-1:0][             1:0] granted;
+  logic [HOSTS-1:0][             1:0] granted_r;
   logic [HOSTS-1:0][             1:0] taken;
+  logic [HOSTS-1:0][             1:0] taken_r;
   logic [LANES-1:0][       HOSTS-1:0] rsp_ok_r;
 
-  always_comb begin
-    rsp_credit_nxt = rsp_credit_r;
-    for (int l = 0; l < LANES; l++) begin
-      if (i_rsp_credit_valid[l]) begin
-        rsp_credit_nxt[i_rsp_credit_host[l]] = rsp_credit_nxt[i_rsp_credit_host[l]] + 1'b1;
-      end
-    end
-    granted = rsp_credit_nxt;
+  for (genvar h = 0; h < HOSTS; h++) begin : g_rsp_now
+    assign rsp_now[h] = rsp_credit_r[h] + RSP_CREDIT_W'(granted_r[h]) - RSP_CREDIT_W'(taken_r[h]);
+  end
 
+  always_comb begin
     for (int h = 0; h < HOSTS; h++) begin
-      taken[h] = '0;
+      granted[h] = '0;
+      taken[h]   = '0;
       for (int l = 0; l < LANES; l++) begin
+        if (i_rsp_credit_valid[l] && (i_rsp_credit_host[l] == HOST_W'(h))) begin
+          granted[h] = granted[h] + 1'b1;
+        end
         if (i_rsp_take_valid[l] && (i_rsp_take_host[l] == HOST_W'(h))) begin
           taken[h] = taken[h] + 1'b1;
         end
       end
-      unique case (taken[h])
-        2'd0:    rsp_credit_nxt[h] = granted[h];
-        2'd1:    rsp_credit_nxt[h] = granted[h] - RSP_CREDIT_W'(1);
-        default: rsp_credit_nxt[h] = granted[h] - RSP_CREDIT_W'(2);
-      endcase
-    end
-    if (i_flush) begin
-      rsp_credit_nxt = '0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       rsp_credit_r <= '0;
+      granted_r    <= '0;
+      taken_r      <= '0;
       rsp_ok_r     <= '0;
     end else begin
-      rsp_credit_r <= rsp_credit_nxt;
+      rsp_credit_r <= rsp_now;
+      granted_r    <= granted;
+      taken_r      <= taken;
       for (int l = 0; l < LANES; l++) begin
         for (int h = 0; h < HOSTS; h++) begin
-          rsp_ok_r[l][h] <= ((LANES == 1) || (primary_nxt == 1'(l))) ?
-              (rsp_credit_nxt[h] != '0) : (rsp_credit_nxt[h] > RSP_CREDIT_W'(1));
+          logic [RSP_CREDIT_W:0] need;
+
+          need = ((LANES == 1) || (primary_nxt == 1'(l))) ?
+              (RSP_CREDIT_W + 1)'(1) : (RSP_CREDIT_W + 1)'(2);
+          unique case (taken[h])
+            2'd0:    rsp_ok_r[l][h] <= ({1'b0, rsp_now[h]} >= need);
+            2'd1:    rsp_ok_r[l][h] <= ({1'b0, rsp_now[h]} >= need + 1'b1);
+            default: rsp_ok_r[l][h] <= ({1'b0, rsp_now[h]} >= need + (RSP_CREDIT_W + 1)'(2));
+          endcase
         end
       end
     end
@@ -334,19 +376,19 @@ module epm_host_credit
   for (genvar k = 0; k < KEYS; k++) begin : g_key_checks
     a_in_use_limit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      in_use_r[k] <= COUNT_W'(limit_r[k]))
+      in_use_now[k] <= COUNT_W'(limit_r[k]))
     else $error("epm_host_credit: credits in use beyond the allocation, or a return without a use");
 
     a_pending_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      pending_r[k] <= COUNT_W'(limit_r[k]))
+      pending_now[k] <= COUNT_W'(limit_r[k]))
     else $error("epm_host_credit: more credits to return than allocated");
   end
 
   for (genvar h = 0; h < HOSTS; h++) begin : g_rsp_checks
     a_rsp_credit_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      int'(rsp_credit_r[h]) <= (1 << RSP_CREDIT_W) - 1 - LANES)
+      int'(rsp_now[h]) <= (1 << RSP_CREDIT_W) - 1 - LANES)
     else $error("epm_host_credit: host holds more response credits than the counter allows");
   end
 
@@ -372,13 +414,13 @@ module epm_host_credit
 
     a_credit_conservation :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      ({1'b0, in_use_r[k]} + {1'b0, pending_r[k]}) <= (COUNT_W + 1)'(limit_r[k]))
+      ({1'b0, in_use_now[k]} + {1'b0, pending_now[k]}) <= (COUNT_W + 1)'(limit_r[k]))
     else $error("epm_host_credit: credits in use and to return exceed the allocation");
 
     a_return_within_pending :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) $countones(
         sva_returned[k]
-    ) <= int'(pending_r[k]))
+    ) <= int'(pending_now[k]))
     else $error("epm_host_credit: more credits returned in a cycle than were pending");
   end
 
@@ -392,12 +434,12 @@ module epm_host_credit
     a_rsp_views_within_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
         sva_rsp_view[h]
-    ) <= int'(rsp_credit_r[h]))
+    ) <= int'(rsp_now[h]))
     else $error("epm_host_credit: lanes offered more responses than the host has credits");
 
     a_rsp_take_within_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      int'(taken[h]) <= int'(rsp_credit_r[h]))
+      int'(taken[h]) <= int'(rsp_now[h]))
     else $error("epm_host_credit: response sent to a host at zero response credits");
   end
 

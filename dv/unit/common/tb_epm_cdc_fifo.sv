@@ -2,11 +2,12 @@
 // tb_epm_cdc_fifo.sv  Random two-clock test of epm_cdc_fifo
 // ============================================================================
 
-module tb_epm_cdc_fifo;
+module tb_epm_cdc_fifo #(
+    parameter int WIDTH = 32
+);
 
   import epm_tb_util_pkg::*;
 
-  localparam int WIDTH = 32;
   localparam int SEQ_W = 24;
   localparam int TAG_W = WIDTH - SEQ_W;
   localparam int CONFIGS = 2;

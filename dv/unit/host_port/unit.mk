@@ -2,7 +2,8 @@
 # unit.mk  Host port unit tests, direct and switched builds
 # ============================================================================
 
-HOST_PORT_SRCS := rtl/pkg/epm_pkg.sv rtl/common/epm_sync.sv rtl/common/epm_cdc_fifo.sv \
+HOST_PORT_SRCS := rtl/pkg/epm_pkg.sv rtl/common/epm_sync.sv rtl/common/epm_ram_dual_clock.sv \
+                  rtl/common/epm_cdc_fifo.sv \
                   rtl/common/epm_ram_1r1w.sv rtl/common/epm_pick_first.sv rtl/common/epm_rr_arb.sv \
                   rtl/host_port/epm_host_ingress.sv rtl/host_port/epm_host_credit.sv \
                   rtl/host_port/epm_host_tags.sv rtl/host_port/epm_host_rsp_buf.sv \
