@@ -42,15 +42,37 @@ foreach port $host_clock_ports {
   lappend host_clocks $name
 }
 
-# Every crossing between the core and a host port goes through a gray-coded
-# FIFO or a synchronizer, and the host clocks are independent of each other,
-# so no path between two clock domains is timed.
-if {[llength $host_clocks] > 0} {
-  set groups [list -group core_clk]
-  foreach name $host_clocks {
-    lappend groups -group $name
+# ---- Clock crossings ----
+# Each crossing between the core and a host clock ends in a synchronizer (a
+# gray-coded FIFO pointer, a flush handshake bit or the port-open bit) or
+# starts at a FIFO slot, whose pointer follows it through a synchronizer. These
+# paths get a data-path limit of one core period without clock latency, so the
+# bits of a gray pointer reach the first stage within one sample of the faster
+# clock, and slot data settles before the pointer that announces it can be
+# seen. Their hold check is dropped because the two clocks have no fixed phase.
+# Any other path between the clocks stays timed as synchronous, so an
+# unsynchronized crossing shows up as a violation.
+set crossing_max $core_period
+set sync_cells [get_cells -hierarchical -quiet {*u_sync_*.stage_r* *u_open_sync.stage_r*}]
+set slot_cells [get_cells -hierarchical -quiet *_xing.slot_r*]
+set crossing_pins {}
+if {[llength $sync_cells] > 0} {
+  lappend crossing_pins [get_pins -of_objects $sync_cells -filter "direction == input && is_clock == 0"]
+}
+if {[llength $slot_cells] > 0} {
+  lappend crossing_pins [get_pins -of_objects $slot_cells -filter "direction == output"]
+}
+
+# The pins only mark the crossing, and each exception names both clocks, so
+# the second synchronizer stage and the slot hold loops stay timed normally
+foreach name $host_clocks {
+  foreach {from to} [list core_clk $name $name core_clk] {
+    foreach pins $crossing_pins {
+      set_max_delay -ignore_clock_latency -from [get_clocks $from] -through $pins \
+        -to [get_clocks $to] $crossing_max
+      set_false_path -hold -from [get_clocks $from] -through $pins -to [get_clocks $to]
+    }
   }
-  set_clock_groups -asynchronous {*}$groups
 }
 
 # ---- Port delays ----
