@@ -12,6 +12,7 @@ module epm_addr_decode
     input logic                               i_rst_n,
     input epm_host_ranges_t [  MAX_HOSTS-1:0] i_ranges,
     input epm_extent_t      [    EXTENTS-1:0] i_extents,
+    input epm_ext_update_t                    i_update,
     input logic             [CLEAR_SLOTS-1:0] i_clear_active,
     input epm_extent_id_t   [CLEAR_SLOTS-1:0] i_clear_extent,
     input epm_clear_map_t   [CLEAR_SLOTS-1:0] i_clear_map,
@@ -76,17 +77,61 @@ module epm_addr_decode
 
   assign extent_sum = range_extent[range_index];
 
+  // ---- Table reads ----
+  // The extent entry and the clear-map bits are read from stage 1 into
+  // registers. Writes of the read's own cycle are forwarded, so the read sees
+  // the table as it stands at the end of that cycle.
+  epm_extent_id_t                   read_extent;
+  logic           [   REGION_W-1:0] read_region;
+  epm_extent_t                      read_entry;
+  logic           [CLEAR_SLOTS-1:0] read_map;
+  logic                             read_stale;
+
+  assign read_extent = extent_sum[EXTENT_W-1:0];
+  assign read_region = i_msg.addr[EXTENT_OFFSET_W-1-:REGION_W];
+
+  always_comb begin
+    read_entry = i_extents[read_extent];
+    if (i_update.finish && (i_update.finish_extent == read_extent)) begin
+      read_entry.state = EXT_ACTIVE;
+      read_entry.dirty = 1'b0;
+    end
+    if (i_update.entry_write && (i_update.entry_extent == read_extent)) begin
+      read_entry = i_update.entry;
+    end
+  end
+
+  for (genvar slot = 0; slot < CLEAR_SLOTS; slot++) begin : g_map_read
+    always_comb begin
+      read_map[slot] = i_clear_map[slot][read_region];
+      if (i_update.map_set && (i_update.map_set_slot == CLEAR_SLOT_W'(slot)) &&
+          (i_update.map_set_region == read_region)) begin
+        read_map[slot] = 1'b1;
+      end
+      if (i_update.map_start && (i_update.map_start_slot == CLEAR_SLOT_W'(slot))) begin
+        read_map[slot] = 1'b0;
+      end
+    end
+  end
+
+  // A read in the cycle of an epoch flip reaches the pool after the pool has
+  // marked its requests, so it carries the mark itself.
+  assign read_stale = i_update.flip && (i_update.flip_extent == read_extent);
+
   // ---- Stage 1 register ----
-  logic                       s1_valid_r;
-  logic           [OPC_W-1:0] s1_opcode_r;
-  epm_host_t                  s1_host_r;
-  epm_tag_t                   s1_tag_r;
-  epm_class_e                 s1_cls_r;
-  epm_haddr_t                 s1_addr_r;
-  epm_line_t                  s1_data_r;
-  logic                       s1_hit_r;
-  logic                       s1_past_end_r;
-  epm_extent_id_t             s1_extent_r;
+  logic                             s1_valid_r;
+  logic           [      OPC_W-1:0] s1_opcode_r;
+  epm_host_t                        s1_host_r;
+  epm_tag_t                         s1_tag_r;
+  epm_class_e                       s1_cls_r;
+  epm_haddr_t                       s1_addr_r;
+  epm_line_t                        s1_data_r;
+  logic                             s1_hit_r;
+  logic                             s1_past_end_r;
+  epm_extent_id_t                   s1_extent_r;
+  epm_extent_t                      s1_entry_r;
+  logic           [CLEAR_SLOTS-1:0] s1_map_r;
+  logic                             s1_stale_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -106,7 +151,10 @@ module epm_addr_decode
       s1_data_r     <= i_msg.data;
       s1_hit_r      <= any_hit;
       s1_past_end_r <= (extent_sum[EXT_SUM_W-1:EXTENT_W] != '0);
-      s1_extent_r   <= extent_sum[EXTENT_W-1:0];
+      s1_extent_r   <= read_extent;
+      s1_entry_r    <= read_entry;
+      s1_map_r      <= read_map;
+      s1_stale_r    <= read_stale;
     end
   end
 
@@ -122,7 +170,7 @@ module epm_addr_decode
   logic                             check_failed;
   logic                             unused_dirty;
 
-  assign entry = i_extents[s1_extent_r];
+  assign entry = s1_entry_r;
   assign unused_dirty = entry.dirty;
   assign access_ok = s1_hit_r && !s1_past_end_r && (entry.owner == s1_host_r) &&
       ((entry.state == EXT_ACTIVE) || (entry.state == EXT_CLEARING));
@@ -138,7 +186,7 @@ module epm_addr_decode
 
   for (genvar slot = 0; slot < CLEAR_SLOTS; slot++) begin : g_slot
     assign slot_uncleared[slot] = i_clear_active[slot] &&
-        (i_clear_extent[slot] == s1_extent_r) && !i_clear_map[slot][region];
+        (i_clear_extent[slot] == s1_extent_r) && !s1_map_r[slot];
   end
 
   assign uncleared    = |slot_uncleared;
@@ -175,6 +223,7 @@ module epm_addr_decode
         req_r.region      <= region;
         req_r.uncleared   <= uncleared;
         req_r.same_line   <= 1'b0;
+        req_r.stale       <= s1_stale_r;
         req_r.haddr_high  <= s1_addr_r[HADDR_W-1-:HOST_EXT_W];
 
         err_r.lane        <= epm_lane_t'(LANE);

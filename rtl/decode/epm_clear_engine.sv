@@ -27,6 +27,9 @@ module epm_clear_engine
     output epm_extent_id_t  [CLEAR_SLOTS-1:0] o_clear_extent,
     output epm_clear_map_t  [CLEAR_SLOTS-1:0] o_clear_map,
     output epm_region_evt_t                   o_clear_done,
+    output logic                              o_map_set,
+    output epm_slot_t                         o_map_set_slot,
+    output logic            [   REGION_W-1:0] o_map_set_region,
 
     // Zero writes into admission
     output logic         o_clr_valid,
@@ -671,10 +674,14 @@ module epm_clear_engine
     end
   end
 
-  assign o_clear_active = slot_active;
-  assign o_clear_extent = slot_extent_r;
-  assign o_clear_map    = map_r;
-  assign o_clear_done   = done_r;
+  assign o_clear_active   = slot_active;
+  assign o_clear_extent   = slot_extent_r;
+  assign o_clear_map      = map_r;
+  assign o_clear_done     = done_r;
+
+  assign o_map_set        = |region_set;
+  assign o_map_set_slot   = head.slot;
+  assign o_map_set_region = head.region;
 
   // ---- Assertions ----
 `ifndef SYNTHESIS

@@ -16,8 +16,9 @@ module epm_extent_mgr
     output epm_extcmd_status_t o_cmd_status,
     output logic               o_cmd_done,
 
-    // Table to the decoders and admission
-    output epm_extent_t [EXTENTS-1:0] o_extents,
+    // Table to the decoders and admission, and its writes of this cycle
+    output epm_extent_t     [EXTENTS-1:0] o_extents,
+    output epm_ext_update_t               o_update,
 
     // Drain epochs
     output logic       o_epoch,
@@ -66,6 +67,9 @@ module epm_extent_mgr
   logic           [CLEAR_SLOTS-1:0] slot_quiet;
   logic                             finish_valid;
   epm_extent_id_t                   finish_extent;
+  logic                             map_set;
+  epm_slot_t                        map_set_slot;
+  logic           [   REGION_W-1:0] map_set_region;
 
   epm_clear_engine #(
       .CLEAR_REGIONS(CLEAR_REGIONS)
@@ -85,6 +89,9 @@ module epm_extent_mgr
       .o_clear_extent   (o_clear_extent),
       .o_clear_map      (o_clear_map),
       .o_clear_done     (o_clear_done),
+      .o_map_set        (map_set),
+      .o_map_set_slot   (map_set_slot),
+      .o_map_set_region (map_set_region),
       .o_clr_valid      (o_clr_valid),
       .o_clr_req        (o_clr_req),
       .o_clr_demand     (o_clr_demand),
@@ -361,12 +368,25 @@ module epm_extent_mgr
   end
 
   // ---- Outputs ----
-  assign o_extents           = extent_r;
-  assign o_epoch             = epoch_r;
-  assign o_release_pending   = pending_r;
-  assign o_cmd_status.busy   = busy_r;
-  assign o_cmd_status.result = result_r;
-  assign o_cmd_done          = done_r;
+  assign o_extents               = extent_r;
+
+  assign o_update.entry_write    = cmd_write;
+  assign o_update.entry_extent   = cmd_r.extent;
+  assign o_update.entry          = cmd_entry;
+  assign o_update.finish         = finish_valid;
+  assign o_update.finish_extent  = finish_extent;
+  assign o_update.flip           = (epoch_nxt != epoch_r);
+  assign o_update.flip_extent    = cmd_r.extent;
+  assign o_update.map_start      = slot_start.valid;
+  assign o_update.map_start_slot = slot_start.slot;
+  assign o_update.map_set        = map_set;
+  assign o_update.map_set_slot   = map_set_slot;
+  assign o_update.map_set_region = map_set_region;
+  assign o_epoch                 = epoch_r;
+  assign o_release_pending       = pending_r;
+  assign o_cmd_status.busy       = busy_r;
+  assign o_cmd_status.result     = result_r;
+  assign o_cmd_done              = done_r;
 
   // ---- Scrub query ----
   logic           query_cleared;

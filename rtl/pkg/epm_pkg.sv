@@ -189,6 +189,26 @@ package epm_pkg;
     logic [REGION_W-1:0] region;
   } epm_region_evt_t;
 
+  // Extent table and clear map writes of one cycle, for forwarding into
+  // registered reads. A finish makes its extent Active and clean, and a map
+  // start empties the map of its slot.
+  localparam int CLEAR_SLOT_W = $clog2(CLEAR_SLOTS);
+
+  typedef struct packed {
+    logic                    entry_write;
+    epm_extent_id_t          entry_extent;
+    epm_extent_t             entry;
+    logic                    finish;
+    epm_extent_id_t          finish_extent;
+    logic                    flip;
+    epm_extent_id_t          flip_extent;
+    logic                    map_start;
+    logic [CLEAR_SLOT_W-1:0] map_start_slot;
+    logic                    map_set;
+    logic [CLEAR_SLOT_W-1:0] map_set_slot;
+    logic [REGION_W-1:0]     map_set_region;
+  } epm_ext_update_t;
+
   // ---- Transaction IDs ----
   localparam int PART_ENTRIES = 32;
   localparam int ENTRY_W = 5;

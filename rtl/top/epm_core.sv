@@ -72,6 +72,7 @@ module epm_core
   epm_extcmd_status_t                                     ext_status;
   logic                                                   ext_done;
   epm_extent_t        [    EXTENTS-1:0]                   extents;
+  epm_ext_update_t                                        ext_update;
   logic                                                   epoch;
   logic               [            1:0]                   epoch_idle;
   logic                                                   release_pending;
@@ -203,6 +204,7 @@ module epm_core
       .o_cmd_status     (ext_status),
       .o_cmd_done       (ext_done),
       .o_extents        (extents),
+      .o_update         (ext_update),
       .o_epoch          (epoch),
       .i_epoch_idle     (epoch_idle),
       .o_release_pending(release_pending),
@@ -234,6 +236,7 @@ module epm_core
         .i_rst_n       (i_rst_n),
         .i_ranges      (ranges),
         .i_extents     (extents),
+        .i_update      (ext_update),
         .i_clear_active(clear_active),
         .i_clear_extent(clear_extent),
         .i_clear_map   (clear_map),

@@ -29,6 +29,7 @@ module tb_epm_addr_decode;
   logic             [CLEAR_SLOTS-1:0] clear_active;
   epm_extent_id_t   [CLEAR_SLOTS-1:0] clear_extent;
   epm_clear_map_t   [CLEAR_SLOTS-1:0] clear_map;
+  epm_ext_update_t                    update;
   logic                               msg_valid;
   epm_req_msg_t                       msg;
   epm_status_e                        chk_status;
@@ -48,6 +49,7 @@ module tb_epm_addr_decode;
       .i_rst_n       (rst_n),
       .i_ranges      (ranges),
       .i_extents     (extents),
+      .i_update      (update),
       .i_clear_active(clear_active),
       .i_clear_extent(clear_extent),
       .i_clear_map   (clear_map),
@@ -69,6 +71,7 @@ module tb_epm_addr_decode;
       .i_rst_n       (rst_n),
       .i_ranges      (ranges),
       .i_extents     (extents),
+      .i_update      (update),
       .i_clear_active(clear_active),
       .i_clear_extent(clear_extent),
       .i_clear_map   (clear_map),
@@ -85,15 +88,45 @@ module tb_epm_addr_decode;
   // ---- Reference mapping ----
   // Written from the address translation rules: range match on host byte
   // address bits 47:28, first valid hit wins, extent index past 511 is an
-  // access error, then the device address fields and the bank hash.
+  // access error, then the device address fields and the bank hash. The
+  // extent entry and the map bits are those of the stage 1 cycle, with the
+  // table writes of that cycle applied.
   typedef struct {
-    bit hit;
-    bit past_end;
-    int extent;
-    int range;
-    int hits;
-    bit zero_count_seen;
+    bit                   hit;
+    bit                   past_end;
+    int                   extent;
+    int                   range;
+    int                   hits;
+    bit                   zero_count_seen;
+    epm_extent_t          entry;
+    bit [CLEAR_SLOTS-1:0] map;
+    bit                   stale;
+    bit                   entry_forwarded;
+    bit                   map_forwarded;
   } stage1_t;
+
+  typedef struct {
+    logic [1:0] sc;
+    int         row;
+    int         col;
+    int         bank;
+    int         bg;
+    int         rank;
+    int         region;
+  } dram_fields_t;
+
+  // Device address map of the specification
+  function automatic dram_fields_t spec_dram_map(logic [36:0] daddr);
+    dram_fields_t f;
+    f.sc     = daddr[9:8];
+    f.col    = int'({daddr[16:13], daddr[7:6]});
+    f.bg     = int'(daddr[12:10] ^ daddr[24:22]);
+    f.bank   = int'(daddr[18:17] ^ daddr[21:20]);
+    f.rank   = int'(daddr[19]);
+    f.row    = int'(daddr[36:20]);
+    f.region = int'(daddr[27:16]);
+    return f;
+  endfunction
 
   typedef struct {
     bit         present;
@@ -114,6 +147,7 @@ module tb_epm_addr_decode;
     int         extent;
     int         region;
     bit         uncleared;
+    bit         stale;
     epm_haddr_t haddr;
     epm_line_t  data;
   } expect_t;
@@ -158,17 +192,21 @@ module tb_epm_addr_decode;
   int unsigned seen_other_owner [BUILDS];
   int unsigned seen_check_status[BUILDS];
   int unsigned seen_uncleared   [BUILDS];
+  int unsigned seen_fwd_entry   [BUILDS];
+  int unsigned seen_fwd_map     [BUILDS];
+  int unsigned seen_stale       [BUILDS];
   int unsigned seen_clearing_ok [BUILDS];
   int unsigned seen_overlap     [BUILDS];
   int unsigned seen_zero_count  [BUILDS];
   int unsigned seen_reset_first [BUILDS];
 
   function automatic expect_t ref_stage2(int build, epm_req_msg_t m, stage1_t s1, epm_status_e chk);
-    expect_t            e;
-    logic        [36:0] daddr;
-    logic        [47:0] byte_addr;
-    epm_extent_t        entry;
-    bit                 owned;
+    expect_t             e;
+    logic         [36:0] daddr;
+    logic         [47:0] byte_addr;
+    epm_extent_t         entry;
+    bit                  owned;
+    dram_fields_t        fields;
 
     e          = '{default: 0};
     e.present  = 1'b1;
@@ -202,7 +240,7 @@ module tb_epm_addr_decode;
       return e;
     end
 
-    entry = extents[s1.extent];
+    entry = s1.entry;
     owned = (entry.state == EXT_ACTIVE) || (entry.state == EXT_CLEARING);
     if (!owned || (entry.owner != e.host)) begin
       e.report = 1'b1;
@@ -213,22 +251,26 @@ module tb_epm_addr_decode;
     end
 
     daddr    = {9'(s1.extent), byte_addr[27:6], 6'b0};
+    fields   = spec_dram_map(daddr);
     e.req    = 1'b1;
     e.status = STS_OK;
-    e.sc     = daddr[9:8];
-    e.col    = int'({daddr[13:10], daddr[7:6]});
-    e.bank   = int'(daddr[15:14] ^ daddr[21:20]);
-    e.bg     = int'(daddr[18:16] ^ daddr[24:22]);
-    e.rank   = int'(daddr[19]);
-    e.row    = int'(daddr[36:20]);
+    e.sc     = fields.sc;
+    e.col    = fields.col;
+    e.bank   = fields.bank;
+    e.bg     = fields.bg;
+    e.rank   = fields.rank;
+    e.row    = fields.row;
     e.extent = int'(daddr[36:28]);
-    e.region = int'(daddr[27:16]);
+    e.region = fields.region;
+    e.stale  = s1.stale;
     for (int slot = 0; slot < CLEAR_SLOTS; slot++) begin
-      if (clear_active[slot] && (int'(clear_extent[slot]) == e.extent) &&
-          !clear_map[slot][e.region]) begin
+      if (clear_active[slot] && (int'(clear_extent[slot]) == e.extent) && !s1.map[slot]) begin
         e.uncleared = 1'b1;
       end
     end
+    if (s1.entry_forwarded) seen_fwd_entry[build]++;
+    if (s1.map_forwarded) seen_fwd_map[build]++;
+    if (s1.stale) seen_stale[build]++;
     seen_ok[build]++;
     if (e.is_write) seen_write[build]++;
     if (e.uncleared) seen_uncleared[build]++;
@@ -308,6 +350,8 @@ module tb_epm_addr_decode;
              ));
       if (req[build].uncleared != e.uncleared)
         fail($sformatf("%s: uncleared %0b, want %0b", name, req[build].uncleared, e.uncleared));
+      if (req[build].stale != e.stale)
+        fail($sformatf("%s: stale %0b, want %0b", name, req[build].stale, e.stale));
       if (req_data[build] != e.data) fail($sformatf("%s: write data differs", name));
     end else begin
       if (req_valid[build] || !err[build].valid) begin
@@ -441,11 +485,86 @@ module tb_epm_addr_decode;
         0: ranges[$urandom_range(0, MAX_HOSTS-1)][$urandom_range(0, RANGES-1)] = random_range();
         1, 2: extents[$urandom_range(0, EXTENTS-1)] = random_extent();
         3: clear_active[$urandom_range(0, CLEAR_SLOTS-1)] = 1'($urandom);
-        default:
-        clear_map[$urandom_range(0, CLEAR_SLOTS-1)][$urandom_range(0, REGIONS-1)] = 1'($urandom);
+        default: begin
+          if ($urandom_range(0, 63) == 0) begin
+            int slot;
+            slot = $urandom_range(0, CLEAR_SLOTS - 1);
+            for (int w = 0; w < REGIONS / 32; w++) clear_map[slot][w*32+:32] = $urandom;
+          end else begin
+            clear_map[$urandom_range(0, CLEAR_SLOTS-1)][$urandom_range(0, REGIONS-1)] =
+                1'($urandom);
+          end
+        end
       endcase
     end
   endtask
+
+  // ---- Table writes of one cycle ----
+  // A write is driven on the update port in the cycle it is made and reaches
+  // the tables at the next cycle, as from the extent manager. Most are aimed
+  // at the extent and region of the message in stage 1.
+  function automatic epm_ext_update_t pick_update(int extent, epm_haddr_t line_addr);
+    epm_ext_update_t        u;
+    epm_extent_id_t         aim;
+    logic            [47:0] byte_addr;
+
+    byte_addr        = {line_addr, 6'b0};
+    aim              = ((extent >= 0) && ($urandom_range(0, 1) != 0)) ? 9'(extent) : 9'($urandom);
+    u                = '0;
+    u.entry_write    = ($urandom_range(0, 7) == 0);
+    u.entry_extent   = aim;
+    u.entry          = random_extent();
+    u.finish         = ($urandom_range(0, 7) == 0);
+    u.finish_extent  = ($urandom_range(0, 1) != 0) ? aim : 9'($urandom);
+    u.flip           = ($urandom_range(0, 11) == 0);
+    u.flip_extent    = ($urandom_range(0, 1) != 0) ? aim : 9'($urandom);
+    u.map_start      = ($urandom_range(0, 255) == 0);
+    u.map_start_slot = CLEAR_SLOT_W'($urandom);
+    u.map_set        = ($urandom_range(0, 3) == 0);
+    u.map_set_slot   = CLEAR_SLOT_W'($urandom);
+    u.map_set_region = ($urandom_range(0, 2) != 0) ? byte_addr[27:16] : 12'($urandom);
+    return u;
+  endfunction
+
+  task automatic apply_update(epm_ext_update_t u);
+    if (u.finish) begin
+      extents[u.finish_extent].state = EXT_ACTIVE;
+      extents[u.finish_extent].dirty = 1'b0;
+    end
+    if (u.entry_write) extents[u.entry_extent] = u.entry;
+    if (u.map_set) clear_map[u.map_set_slot][u.map_set_region] = 1'b1;
+    if (u.map_start) clear_map[u.map_start_slot] = '0;
+  endtask
+
+  // Extent entry and map bits that a stage 1 read returns this cycle
+  function automatic stage1_t read_tables(stage1_t s1, epm_haddr_t line_addr);
+    stage1_t               result;
+    logic           [47:0] byte_addr;
+    int                    region;
+    epm_extent_id_t        extent;
+
+    result    = s1;
+    byte_addr = {line_addr, 6'b0};
+    region    = int'(byte_addr[27:16]);
+    extent    = 9'(s1.extent);
+    result.entry = extents[extent];
+    if (update.finish && (update.finish_extent == extent)) begin
+      result.entry.state = EXT_ACTIVE;
+      result.entry.dirty = 1'b0;
+    end
+    if (update.entry_write && (update.entry_extent == extent)) result.entry = update.entry;
+    result.entry_forwarded = (result.entry != extents[extent]);
+    for (int slot = 0; slot < CLEAR_SLOTS; slot++) begin
+      result.map[slot] = clear_map[slot][region];
+      if (update.map_set && (int'(update.map_set_slot) == slot) &&
+          (int'(update.map_set_region) == region))
+        result.map[slot] = 1'b1;
+      if (update.map_start && (int'(update.map_start_slot) == slot)) result.map[slot] = 1'b0;
+      if (result.map[slot] != clear_map[slot][region]) result.map_forwarded = 1'b1;
+    end
+    result.stale = update.flip && (update.flip_extent == extent);
+    return result;
+  endfunction
 
   // Point a clear slot at an extent that the next messages are likely to use
   task automatic aim_slot(epm_haddr_t line_addr, epm_host_t host);
@@ -482,6 +601,7 @@ module tb_epm_addr_decode;
     bit           prev_first;
     bit           pend_first;
     int unsigned  seed;
+    int           aim_build;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 32'd20417;
     void'($urandom(seed));
@@ -493,6 +613,7 @@ module tb_epm_addr_decode;
     pend_first = 1'b0;
 
     randomize_tables(1'b1);
+    update     = '0;
     msg_valid  = 1'b0;
     msg        = '0;
     chk_status = STS_OK;
@@ -510,8 +631,10 @@ module tb_epm_addr_decode;
       rst_now = (cycle < 4) || ((cycle >= RESET_AT) && (cycle < RESET_AT + 3));
       rst_n   = !rst_now;
 
-      // Stage 2 tables and check status of the previous message, and the
-      // next message, which may steer a clear slot onto its extent
+      // Last cycle's table writes land, then stage 2 tables and check status
+      // of the previous message, and the next message, which may steer a
+      // clear slot onto its extent
+      apply_update(update);
       randomize_tables(1'b0);
       chk_status = pick_status();
       msg_valid  = ($urandom_range(0, 9) < 8);
@@ -530,9 +653,14 @@ module tb_epm_addr_decode;
       end
       pend_first = prev_first && prev_valid && !rst_now;
 
-      // Stage 1 of the new message sees the ranges driven now
+      // Stage 1 of the new message sees the ranges and tables driven now,
+      // with this cycle's writes forwarded
       prev_s1[0] = ref_stage1(ranges[DIRECT_LANE], msg.addr);
       prev_s1[1] = ref_stage1(ranges[msg.host], msg.addr);
+      aim_build = $urandom_range(0, BUILDS - 1);
+      update = pick_update(prev_s1[aim_build].hit ? prev_s1[aim_build].extent : -1, msg.addr);
+      if (rst_now) update = '0;
+      for (int b = 0; b < BUILDS; b++) prev_s1[b] = read_tables(prev_s1[b], msg.addr);
       prev_msg   = msg;
       prev_valid = msg_valid && !rst_now;
       prev_first = !rst_now && rst_prev;
@@ -545,14 +673,16 @@ module tb_epm_addr_decode;
     // Every case must have been reached in both builds
     for (int b = 0; b < BUILDS; b++) begin
       $display(
-          "build %0d: ok %0d write %0d miss %0d past %0d free %0d draining %0d other %0d status %0d uncleared %0d clearing %0d overlap %0d zero-count %0d first-after-reset %0d",
+          "build %0d: ok %0d write %0d miss %0d past %0d free %0d draining %0d other %0d status %0d uncleared %0d clearing %0d overlap %0d zero-count %0d first-after-reset %0d forwarded entry %0d map %0d stale %0d",
           b, seen_ok[b], seen_write[b], seen_miss[b], seen_past_end[b], seen_free[b],
           seen_draining[b], seen_other_owner[b], seen_check_status[b], seen_uncleared[b],
-          seen_clearing_ok[b], seen_overlap[b], seen_zero_count[b], seen_reset_first[b]);
+          seen_clearing_ok[b], seen_overlap[b], seen_zero_count[b], seen_reset_first[b],
+          seen_fwd_entry[b], seen_fwd_map[b], seen_stale[b]);
       if (seen_ok[b] == 0 || seen_write[b] == 0 || seen_miss[b] == 0 || seen_past_end[b] == 0 ||
           seen_free[b] == 0 || seen_draining[b] == 0 || seen_other_owner[b] == 0 ||
           seen_check_status[b] == 0 || seen_uncleared[b] == 0 || seen_clearing_ok[b] == 0 ||
-          seen_overlap[b] == 0 || seen_zero_count[b] == 0 || seen_reset_first[b] == 0)
+          seen_overlap[b] == 0 || seen_zero_count[b] == 0 || seen_reset_first[b] == 0 ||
+          seen_fwd_entry[b] == 0 || seen_fwd_map[b] == 0 || seen_stale[b] == 0)
         fail($sformatf("build %0d: a required case was never reached", b));
     end
 
