@@ -186,22 +186,27 @@ credits and one counter per host for response credits. The request counters are
 the credits in use, which stand for messages popped from the request crossing and
 not yet freed, and the credits to return, which wait for a slot in the credit
 return crossing. The sum of the two never exceeds the class's allocation, because
-the remainder is held by the host or sits in a crossing. Every counter adds its
-uses and returns of a cycle in one step.
+the remainder is held by the host or sits in a crossing.
+
+Every counter registers the uses and returns of a cycle per host and class, and
+adds them to the count in the next cycle. The current value of a counter is the
+count plus its registered events. The check of a popped message compares that
+value with the allocation. The views used by the credit return and the response
+pick are registered, and each is chosen by the number of returns or responses of
+the cycle from compares prepared for zero, one and two, so no late pick reaches an
+adder.
 
 A message popped in core cycle ``n`` is counted in use from cycle ``n + 1``. A
 message with no room in its counter is dropped as a protocol error and takes no
 credit. A credit freed by admission in cycle ``n`` is pushed into the return
-crossing from cycle ``n + 1``. A credit freed by an error response taken in cycle
-``n`` is counted in cycle ``n + 1`` and pushed from cycle ``n + 2``, to keep the
+crossing from cycle ``n + 2``. A credit freed by an error response taken in cycle
+``n`` is counted in cycle ``n + 1`` and pushed from cycle ``n + 3``, to keep the
 response pick out of the counter update. The host sees the credit one host cycle
 after the crossing delivers it.
 
-A response credit granted by the host is added in the core cycle in which it
-leaves the grant crossing and can be used by the response pick in the next core
-cycle. A response taken in cycle ``n`` is subtracted from the count seen in cycle
-``n + 1``. Each lane's view of a count is registered one cycle ahead, so that no
-counter arithmetic sits behind the pick.
+A response credit granted by the host in the core cycle in which it leaves the
+grant crossing can be used by the response pick two core cycles later. A response
+taken in cycle ``n`` is subtracted from the views of cycle ``n + 1``.
 
 In the switched build both lanes draw on the same counters. The lanes take turns
 as primary lane every core cycle, and the view of each lane is registered with the
@@ -260,11 +265,33 @@ RD of its read. A read is never freed before its RD, so no bit can outlive its
 read. One request per partition passes stage B a cycle, so the request in the
 register is never on the line of the request in stage B.
 
+Stage B reads the extent entry and the clear-map bits of each request into
+registers, and the recheck uses them in the allocation cycle. Table writes made
+in the cycle of the read (an entry written by a command, a finished clear, a map
+started or a region completed) are forwarded into the read, so the recheck sees
+the table as it stands at the end of stage B. A host request whose read falls in
+the cycle of its extent's drain epoch flip is rejected as stale, like the
+requests already in the pool. The clear slots themselves are compared in the
+allocation cycle, because they change only with the map writes that are
+forwarded.
+
 The free counts seen by stage A are taken in stage B, a cycle ahead of the
-allocation. A request that stage B rejects (ACCESS at the recheck, a stale
-header, or a dropped scrub write-back) takes no entry and leaves both counts
-unchanged. A rejected write still writes its data into the free slot picked in
-stage B, and that slot stays free.
+allocation. A request that the recheck drops (ACCESS, a stale header, or a
+dropped scrub write-back) takes no entry, and its count is given back in the
+allocation cycle. A dropped write still writes its data into the free slot
+picked in stage B, and that slot stays free. Write completions, rejects, the
+retire of a rejected read and the access error report leave in the allocation
+cycle.
+
+A line leaves the tracker in the cycle the data path offers it. The data path
+sends the entry index of its next line a cycle ahead, from registers, and the
+tracker looks the read entry up when the data path output is free for that line
+(empty, or its line taken in that cycle). The looked-up fields (route, host, tag,
+class, device address, scrub bit and lane generation) are registered and held
+until the next lookup. In the line's cycle the tracker compares the generation
+with the lane's, arbitrates the lanes and selects the line. A line that needs
+correction comes two cycles after its index instead of one, and the data path
+offers no index in between, so the fields stay held for it.
 
 Every entry records the drain epoch of its admission and the generation of its
 lane. Both are sampled in stage B and travel with the request register, which
@@ -388,6 +415,15 @@ stage. A line with a syndrome goes through one correction stage, and the stream
 stays on the delayed path until the next idle cycle, so lines never collide. An
 uncorrectable beat poisons the whole line.
 
+The output register is shared by DRAM lines, forward copies and zero fills. The
+source is picked before the syndrome is known, so the entry index of the next line
+is offered to the tracker from registers in the cycle the line is picked (a DRAM
+line in the cycle its burst arrives). A DRAM line picked with a non-zero syndrome
+leaves the output empty for one cycle and is loaded from the correction stage in
+the next one, with no index offered in that cycle. Bursts of one subchannel are
+at least two cycles apart, so that cycle never meets another burst. A faulty line
+that is not picked at once goes through the read buffer queue.
+
 The error of a faulty line (its kind, DRAM address and the syndrome of the lowest
 faulty beat) travels with the line through the read buffer queue, and the data path
 reports it in the cycle after the tracker takes the line. The report is therefore
@@ -438,7 +474,9 @@ directly from the inputs.
 8 Storage
 =========
 
-The large storage elements are listed below. Each sits behind ``epm_ram_1r1w``.
+The large storage elements are listed below. Each sits behind ``epm_ram_1r1w``,
+except the crossing stores, which sit behind the dual-clock ``epm_ram_dual_clock``
+and are read through a register loaded on every read clock.
 
 .. table:: Storage
 
@@ -452,6 +490,8 @@ The large storage elements are listed below. Each sits behind ``epm_ram_1r1w``.
    Ingress pool data   32 x 512             one per direct port
                        64 x 512             switched port, one per lane
    Histograms          8 x 64 or 128 x 64   one per lane, two bins a line
+   Request crossing    8 x request message  one per lane
+   Response crossing   8 x response         one per lane
    ==================  ===================  ==============================
 
 9 Latency Budget

@@ -7,9 +7,10 @@ bind epm_tracker_part epm_tracker_part_props #(
 ) u_props (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
-    .i_adm_valid   (req_valid_r),
+    .i_adm_valid   (req_valid_r && !i_req_drop),
+    .i_req_held    (req_valid_r),
     .i_adm_write   (req_write_r),
-    .i_adm_zero    (req_zero_r),
+    .i_adm_zero    (i_req_zero),
     .i_adm_dram    (req_line_r),
     .i_adm_lane    (req_lane_r),
     .i_adm_host    (req_host_r),

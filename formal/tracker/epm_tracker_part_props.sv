@@ -10,6 +10,7 @@ module epm_tracker_part_props
     input logic                         i_clk,
     input logic                         i_rst_n,
     input logic                         i_adm_valid,
+    input logic                         i_req_held,
     input logic                         i_adm_write,
     input logic                         i_adm_zero,
     input epm_dram_addr_t               i_adm_dram,
@@ -199,16 +200,17 @@ module epm_tracker_part_props
   p_write_entry_free :
   assert property (@(posedge i_clk) !i_rst_n || !admit_write || !i_write_valid[i_write_index]);
 
-  // The counts already leave out the request waiting for its allocation
+  // The counts already leave out the request in the request register, which
+  // the recheck may still drop
   p_free_read_count :
   assert property (@(posedge i_clk) !i_rst_n || (int'(i_free_read) == $countones(
       ~i_read_valid
-  ) - int'(admit_read)));
+  ) - int'(i_req_held && !i_adm_write)));
 
   p_free_write_count :
   assert property (@(posedge i_clk) !i_rst_n || (int'(i_free_write) == $countones(
       ~i_write_valid
-  ) - int'(admit_write)));
+  ) - int'(i_req_held && i_adm_write)));
 
   // A read entry stays live until its line is freed, and the line goes out
   // with the lane, host and tag of the read that took the entry

@@ -9,7 +9,6 @@ module fv_epm_tracker_part
 ) (
     input logic           clk,
     input logic           rst_n,
-    input logic           adm_grant,
     input logic           adm_valid,
     input logic           adm_write,
     input epm_source_e    adm_source,
@@ -18,7 +17,8 @@ module fv_epm_tracker_part
     input epm_host_t      adm_host,
     input epm_tag_t       adm_tag,
     input logic           adm_line,
-    input logic           adm_zero,
+    input logic           req_drop,
+    input logic           req_zero,
     input epm_col_issue_t col_issue,
     input epm_slot_evt_t  fwd_done,
     input epm_slot_evt_t  wr_data_done,
@@ -60,7 +60,6 @@ module fv_epm_tracker_part
   ) u_dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
-      .i_adm_grant       (adm_grant),
       .i_adm_valid       (adm_valid),
       .i_adm_write       (adm_write),
       .i_adm_source      (adm_source),
@@ -70,7 +69,8 @@ module fv_epm_tracker_part
       .i_adm_tag         (adm_tag),
       .i_adm_dram        (adm_dram),
       .i_adm_data        ('0),
-      .i_adm_zero        (adm_zero),
+      .i_req_drop        (req_drop),
+      .i_req_zero        (req_zero),
       .i_epoch           (1'b0),
       .i_lane_gen        ('0),
       .o_free_read       (free_read),
@@ -107,10 +107,8 @@ module fv_epm_tracker_part
   assume property (@(posedge clk) started_r || !rst_n);
 
   // ---- Admission ----
-  // Stage A admits only against the free counts of the partition, and stage B
-  // accepts only what stage A granted
-  m_valid_granted :
-  assume property (@(posedge clk) !adm_valid || adm_grant);
+  // Stage A admits only against the free counts of the partition, and the
+  // recheck may drop any request in the cycle after stage B
   m_read_room :
   assume property (@(posedge clk) !adm_valid || adm_write || (free_read != '0));
   m_write_room :

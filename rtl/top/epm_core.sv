@@ -302,6 +302,7 @@ module epm_core
       .o_adm_rsp      (o_hp_adm_rsp),
       .o_clr_admitted (clr_admitted),
       .i_extents      (extents),
+      .i_update       (ext_update),
       .i_clear_active (clear_active),
       .i_clear_extent (clear_extent),
       .i_clear_map    (clear_map),

@@ -20,6 +20,7 @@ module epm_tracker
 
     // Extent state for the recheck and zero fill
     input  epm_extent_t    [    EXTENTS-1:0] i_extents,
+    input  epm_ext_update_t                  i_update,
     input  logic           [CLEAR_SLOTS-1:0] i_clear_active,
     input  epm_extent_id_t [CLEAR_SLOTS-1:0] i_clear_extent,
     input  epm_clear_map_t [CLEAR_SLOTS-1:0] i_clear_map,
@@ -72,10 +73,70 @@ module epm_tracker
     return {req.haddr_high, epm_extent_offset(req.sc, req.dram)};
   endfunction
 
-  // ---- Stage B checks ----
-  // Host requests are rechecked against the live extent table, and reads are
-  // zero filled against the live clear maps, because either can change while a
-  // request waits in QoS.
+  // ---- Stage B table reads ----
+  // Stage B reads the extent entry and the clear-map bits of each request into
+  // registers, and the recheck uses them in the next cycle, where the
+  // partition allocates. Table writes of the read's own cycle are forwarded,
+  // so the recheck sees the table as it stands at the end of stage B. A
+  // request read in the cycle its extent's drain epoch flips is rejected as
+  // stale, like the requests already in the pool.
+  logic            [1:0]                  check_valid_r;
+  epm_dec_req_t    [1:0]                  check_req_r;
+  epm_extent_t     [1:0]                  check_entry_r;
+  logic            [1:0][CLEAR_SLOTS-1:0] check_map_r;
+  logic            [1:0]                  check_flip_r;
+  logic            [1:0]                  check_gen_r;
+
+  for (genvar k = 0; k < 2; k++) begin : g_read
+    epm_extent_t                   read_entry;
+    logic        [CLEAR_SLOTS-1:0] read_map;
+
+    always_comb begin
+      read_entry = i_extents[i_adm_req[k].extent];
+      if (i_update.finish && (i_update.finish_extent == i_adm_req[k].extent)) begin
+        read_entry.state = EXT_ACTIVE;
+        read_entry.dirty = 1'b0;
+      end
+      if (i_update.entry_write && (i_update.entry_extent == i_adm_req[k].extent)) begin
+        read_entry = i_update.entry;
+      end
+    end
+
+    for (genvar slot = 0; slot < CLEAR_SLOTS; slot++) begin : g_map
+      always_comb begin
+        read_map[slot] = i_clear_map[slot][i_adm_req[k].region];
+        if (i_update.map_set && (i_update.map_set_slot == CLEAR_SLOT_W'(slot)) &&
+            (i_update.map_set_region == i_adm_req[k].region)) begin
+          read_map[slot] = 1'b1;
+        end
+        if (i_update.map_start && (i_update.map_start_slot == CLEAR_SLOT_W'(slot))) begin
+          read_map[slot] = 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        check_valid_r[k] <= 1'b0;
+      end else begin
+        check_valid_r[k] <= i_adm_valid[k];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      check_req_r[k]   <= i_adm_req[k];
+      check_entry_r[k] <= read_entry;
+      check_map_r[k]   <= read_map;
+      check_flip_r[k]  <= i_update.flip && (i_update.flip_extent == i_adm_req[k].extent);
+      check_gen_r[k]   <= i_lane_gen[i_adm_req[k].lane[LANE_INDEX_W-1:0]];
+    end
+  end
+
+  // ---- Recheck ----
+  // Host requests are rechecked against the extent table, and reads are zero
+  // filled against the clear maps, because either can change while a request
+  // waits in QoS. The clear slots are compared live, since they change only
+  // together with the map writes forwarded above.
   logic [1:0] host_request;
   logic [1:0] owner_ok;
   logic [1:0] reject;
@@ -88,18 +149,19 @@ module epm_tracker
     epm_ext_state_e state;
     epm_host_t      owner;
 
-    assign state = i_extents[i_adm_req[k].extent].state;
-    assign owner = i_extents[i_adm_req[k].extent].owner;
-    assign host_request[k] = (i_adm_req[k].source == SRC_HOST);
+    assign state = check_entry_r[k].state;
+    assign owner = check_entry_r[k].owner;
+    assign host_request[k] = (check_req_r[k].source == SRC_HOST);
     assign owner_ok[k]     = ((state == EXT_ACTIVE) || (state == EXT_CLEARING)) &&
-        (owner == i_adm_req[k].host);
-    assign reject[k] = i_adm_valid[k] && host_request[k] && (!owner_ok[k] || i_adm_req[k].stale);
+        (owner == check_req_r[k].host);
+    assign reject[k] = check_valid_r[k] && host_request[k] &&
+        (!owner_ok[k] || check_req_r[k].stale || check_flip_r[k]);
 
     always_comb begin
       zero_fill[k] = 1'b0;
       for (int slot = 0; slot < CLEAR_SLOTS; slot++) begin
-        if (i_clear_active[slot] && (i_clear_extent[slot] == i_adm_req[k].extent) &&
-            !i_clear_map[slot][i_adm_req[k].region]) begin
+        if (i_clear_active[slot] && (i_clear_extent[slot] == check_req_r[k].extent) &&
+            !check_map_r[k][slot]) begin
           zero_fill[k] = 1'b1;
         end
       end
@@ -107,11 +169,11 @@ module epm_tracker
 
     // A scrub request whose line lost its owner while it waited is served by
     // zero fill if a read, and dropped if a write-back.
-    assign scrub_unowned[k] = (i_adm_req[k].source == SRC_SCRUB) &&
+    assign scrub_unowned[k] = (check_req_r[k].source == SRC_SCRUB) &&
         (((state != EXT_ACTIVE) && (state != EXT_CLEARING)) || zero_fill[k]);
 
-    assign accept[k] = i_adm_valid[k] && !reject[k] && !writeback_drop[k] &&
-        !(i_adm_req[k].is_write && scrub_unowned[k]);
+    assign accept[k] = check_valid_r[k] && !reject[k] && !writeback_drop[k] &&
+        !(check_req_r[k].is_write && scrub_unowned[k]);
   end
 
   // ---- Scrub watch ----
@@ -127,14 +189,14 @@ module epm_tracker
   for (genvar k = 0; k < 2; k++) begin : g_watch
     logic watch_match;
 
-    assign watch_match    = watch_valid_r && (i_adm_req[k].sc == watch_sc_r) &&
-        (i_adm_req[k].dram == watch_line_r);
-    assign watch_write[k] = i_adm_valid[k] && !reject[k] && i_adm_req[k].is_write &&
-        (i_adm_req[k].source != SRC_SCRUB) && watch_match;
-    assign scrub_read[k]  = i_adm_valid[k] && !i_adm_req[k].is_write &&
-        (i_adm_req[k].source == SRC_SCRUB);
-    assign writeback_drop[k] = i_adm_valid[k] && i_adm_req[k].is_write &&
-        (i_adm_req[k].source == SRC_SCRUB) && (!watch_match || watch_hit_r);
+    assign watch_match    = watch_valid_r && (check_req_r[k].sc == watch_sc_r) &&
+        (check_req_r[k].dram == watch_line_r);
+    assign watch_write[k] = check_valid_r[k] && !reject[k] && check_req_r[k].is_write &&
+        (check_req_r[k].source != SRC_SCRUB) && watch_match;
+    assign scrub_read[k]  = check_valid_r[k] && !check_req_r[k].is_write &&
+        (check_req_r[k].source == SRC_SCRUB);
+    assign writeback_drop[k] = check_valid_r[k] && check_req_r[k].is_write &&
+        (check_req_r[k].source == SRC_SCRUB) && (!watch_match || watch_hit_r);
   end
 
   always_ff @(posedge i_clk) begin
@@ -145,8 +207,8 @@ module epm_tracker
       watch_hit_r   <= 1'b0;
     end else if (scrub_read != '0) begin
       watch_valid_r <= 1'b1;
-      watch_sc_r    <= scrub_read[1] ? i_adm_req[1].sc : i_adm_req[0].sc;
-      watch_line_r  <= scrub_read[1] ? i_adm_req[1].dram : i_adm_req[0].dram;
+      watch_sc_r    <= scrub_read[1] ? check_req_r[1].sc : check_req_r[0].sc;
+      watch_line_r  <= scrub_read[1] ? check_req_r[1].dram : check_req_r[0].dram;
       watch_hit_r   <= 1'b0;
     end else if (watch_write != '0) begin
       watch_hit_r <= 1'b1;
@@ -154,10 +216,10 @@ module epm_tracker
   end
 
   // ---- Partitions ----
-  logic           [SUBCHANNELS-1:0]             part_grant;
   logic           [SUBCHANNELS-1:0]             part_valid;
   epm_dec_req_t   [SUBCHANNELS-1:0]             part_req;
   epm_line_t      [SUBCHANNELS-1:0]             part_data;
+  logic           [SUBCHANNELS-1:0]             part_drop;
   logic           [SUBCHANNELS-1:0]             part_zero;
   logic           [SUBCHANNELS-1:0]             line_free;
   logic           [SUBCHANNELS-1:0]             line_lookup;
@@ -175,15 +237,18 @@ module epm_tracker
 
   for (genvar sc = 0; sc < SUBCHANNELS; sc++) begin : g_part
     logic second;
+    logic second_check;
 
     // The two grants never share a subchannel
     assign second = i_adm_valid[1] && (int'(i_adm_req[1].sc) == sc);
-    assign part_grant[sc] = second || (i_adm_valid[0] && (int'(i_adm_req[0].sc) == sc));
-    assign part_valid[sc] = second ? accept[1] :
-        (i_adm_valid[0] && (int'(i_adm_req[0].sc) == sc) && accept[0]);
+    assign part_valid[sc] = second || (i_adm_valid[0] && (int'(i_adm_req[0].sc) == sc));
     assign part_req[sc] = second ? i_adm_req[1] : i_adm_req[0];
     assign part_data[sc] = second ? i_adm_data[1] : i_adm_data[0];
-    assign part_zero[sc] = second ? (zero_fill[1] || scrub_unowned[1]) :
+
+    // Recheck result in the allocation cycle
+    assign second_check = check_valid_r[1] && (int'(check_req_r[1].sc) == sc);
+    assign part_drop[sc] = second_check ? !accept[1] : !accept[0];
+    assign part_zero[sc] = second_check ? (zero_fill[1] || scrub_unowned[1]) :
         (zero_fill[0] || scrub_unowned[0]);
 
     epm_tracker_part #(
@@ -191,7 +256,6 @@ module epm_tracker
     ) u_part (
         .i_clk             (i_clk),
         .i_rst_n           (i_rst_n),
-        .i_adm_grant       (part_grant[sc]),
         .i_adm_valid       (part_valid[sc]),
         .i_adm_write       (part_req[sc].is_write),
         .i_adm_source      (part_req[sc].source),
@@ -201,7 +265,8 @@ module epm_tracker
         .i_adm_tag         (part_req[sc].tag),
         .i_adm_dram        (part_req[sc].dram),
         .i_adm_data        (part_data[sc]),
-        .i_adm_zero        (part_zero[sc]),
+        .i_req_drop        (part_drop[sc]),
+        .i_req_zero        (part_zero[sc]),
         .i_epoch           (i_epoch),
         .i_lane_gen        (i_lane_gen),
         .o_free_read       (o_free_read[sc]),
@@ -231,57 +296,52 @@ module epm_tracker
   end
 
   // ---- Admission responses ----
-  // Write completions and rejects leave one cycle after stage B. A response
-  // whose lane has moved to a new generation meanwhile is dropped.
-  epm_short_rsp_t  [1:0] rsp_r;
-  logic            [1:0] rsp_gen_r;
-  epm_retire_evt_t [1:0] reject_retire_r;
-  epm_err_report_t [1:0] err_r;
+  // Write completions and rejects leave in the allocation cycle, from the
+  // registered recheck. A response whose lane has moved to a new generation
+  // since stage B is dropped.
+  epm_short_rsp_t  [1:0] rsp;
+  epm_retire_evt_t [1:0] reject_retire;
+  epm_err_report_t [1:0] err;
   logic                  clr_admitted_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rsp_r           <= '0;
-      rsp_gen_r       <= '0;
-      reject_retire_r <= '0;
-      err_r           <= '0;
-      clr_admitted_r  <= 1'b0;
-    end else begin
-      for (int k = 0; k < 2; k++) begin
-        rsp_r[k].valid <= i_adm_valid[k] && host_request[k] && (reject[k] || i_adm_req[k].is_write);
-        rsp_r[k].lane <= i_adm_req[k].lane;
-        rsp_r[k].opcode <= i_adm_req[k].is_write ? OPC_WRITE : OPC_READ;
-        rsp_r[k].host <= i_adm_req[k].host;
-        rsp_r[k].tag <= i_adm_req[k].tag;
-        rsp_r[k].status <= reject[k] ? STS_ACCESS : STS_OK;
-        rsp_gen_r[k] <= i_lane_gen[i_adm_req[k].lane[LANE_INDEX_W-1:0]];
-
-        reject_retire_r[k].valid <= reject[k] && !i_adm_req[k].is_write;
-        reject_retire_r[k].host <= i_adm_req[k].host;
-
-        err_r[k].valid <= reject[k];
-        err_r[k].kind <= ERR_ACCESS;
-        err_r[k].scrub <= 1'b0;
-        err_r[k].sc <= i_adm_req[k].sc;
-        err_r[k].dram <= i_adm_req[k].dram;
-        err_r[k].syndrome <= '0;
-        err_r[k].host <= i_adm_req[k].host;
-        err_r[k].haddr <= host_line(i_adm_req[k]);
-      end
-      clr_admitted_r <= (accept[0] && (i_adm_req[0].source == SRC_CLEAR)) ||
-          (accept[1] && (i_adm_req[1].source == SRC_CLEAR));
-    end
-  end
 
   for (genvar k = 0; k < 2; k++) begin : g_rsp
     always_comb begin
-      o_adm_rsp[k] = rsp_r[k];
-      o_adm_rsp[k].valid = rsp_r[k].valid &&
-          (rsp_gen_r[k] == i_lane_gen[rsp_r[k].lane[LANE_INDEX_W-1:0]]);
+      rsp[k].valid = check_valid_r[k] && host_request[k] &&
+          (reject[k] || check_req_r[k].is_write) &&
+          (check_gen_r[k] == i_lane_gen[check_req_r[k].lane[LANE_INDEX_W-1:0]]);
+      rsp[k].lane = check_req_r[k].lane;
+      rsp[k].opcode = check_req_r[k].is_write ? OPC_WRITE : OPC_READ;
+      rsp[k].host = check_req_r[k].host;
+      rsp[k].tag = check_req_r[k].tag;
+      rsp[k].status = reject[k] ? STS_ACCESS : STS_OK;
+
+      reject_retire[k].valid = reject[k] && !check_req_r[k].is_write;
+      reject_retire[k].host = check_req_r[k].host;
+
+      err[k].valid = reject[k];
+      err[k].kind = ERR_ACCESS;
+      err[k].scrub = 1'b0;
+      err[k].sc = check_req_r[k].sc;
+      err[k].dram = check_req_r[k].dram;
+      err[k].syndrome = '0;
+      err[k].entry = '0;
+      err[k].host = check_req_r[k].host;
+      err[k].haddr = host_line(check_req_r[k]);
     end
   end
 
-  assign o_err_report   = err_r;
+  // Clear writes are never rejected
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clr_admitted_r <= 1'b0;
+    end else begin
+      clr_admitted_r <= (i_adm_valid[0] && (i_adm_req[0].source == SRC_CLEAR)) ||
+          (i_adm_valid[1] && (i_adm_req[1].source == SRC_CLEAR));
+    end
+  end
+
+  assign o_adm_rsp = rsp;
+  assign o_err_report   = err;
   assign o_clr_admitted = clr_admitted_r;
 
   // ---- Response moves ----
@@ -374,7 +434,7 @@ module epm_tracker
     end
   end
 
-  assign o_retire = {drop_retire_r, reject_retire_r};
+  assign o_retire = {drop_retire_r, reject_retire};
 
   // ---- Drain epochs and generations ----
   logic [       1:0] epoch_idle_r;

@@ -10,8 +10,7 @@ module epm_tracker_part
     input logic i_clk,
     input logic i_rst_n,
 
-    // Admission stage B, granted and after the recheck
-    input logic                        i_adm_grant,
+    // Admission stage B, and the recheck one cycle later
     input logic                        i_adm_valid,
     input logic                        i_adm_write,
     input epm_source_e                 i_adm_source,
@@ -21,7 +20,8 @@ module epm_tracker_part
     input epm_tag_t                    i_adm_tag,
     input epm_dram_addr_t              i_adm_dram,
     input epm_line_t                   i_adm_data,
-    input logic                        i_adm_zero,
+    input logic                        i_req_drop,
+    input logic                        i_req_zero,
     input logic                        i_epoch,
     input logic           [NLANES-1:0] i_lane_gen,
 
@@ -121,10 +121,10 @@ module epm_tracker_part
   end
 
   // ---- Write buffer slot ----
-  // A write takes its slot and writes the buffer in stage B, whether or not
-  // the recheck accepts it, so that the late accept never reaches the buffer.
-  // A slot written for a request that is then dropped stays free. The slot
-  // of the write waiting in the request register is held out of the pick.
+  // A write takes its slot and writes the buffer in stage B, before the
+  // recheck, so that the recheck never reaches the buffer. A slot written for
+  // a request that is then dropped stays free. The slot of the write waiting
+  // in the request register is held out of the pick.
   logic       [ENTRIES-1:0] slot_taken_r;
   logic       [ENTRIES-1:0] slot_grant;
   epm_entry_t               slot_index;
@@ -145,9 +145,10 @@ module epm_tracker_part
   assign reserve_write = i_adm_valid && i_adm_write;
 
   // ---- Request register ----
-  // Allocation runs one cycle after stage B, from registered fields only.
-  // The epoch and lane generation are sampled in stage B, where the request
-  // was checked.
+  // Allocation runs one cycle after stage B, from registered fields and the
+  // recheck, which decides in that cycle whether the request is dropped and
+  // whether a read is zero filled. The epoch and lane generation are sampled
+  // in stage B.
   logic           req_valid_r;
   logic           req_write_r;
   epm_source_e    req_source_r;
@@ -156,7 +157,6 @@ module epm_tracker_part
   epm_host_t      req_host_r;
   epm_tag_t       req_tag_r;
   epm_dram_addr_t req_line_r;
-  logic           req_zero_r;
   logic           req_epoch_r;
   logic           req_gen_r;
   epm_entry_t     req_slot_r;
@@ -172,7 +172,6 @@ module epm_tracker_part
       req_host_r       <= '0;
       req_tag_r        <= '0;
       req_line_r       <= '0;
-      req_zero_r       <= 1'b0;
       req_epoch_r      <= 1'b0;
       req_gen_r        <= 1'b0;
       req_slot_r       <= '0;
@@ -187,7 +186,6 @@ module epm_tracker_part
       req_host_r       <= i_adm_host;
       req_tag_r        <= i_adm_tag;
       req_line_r       <= i_adm_dram;
-      req_zero_r       <= i_adm_zero;
       req_epoch_r      <= i_epoch;
       req_gen_r        <= i_lane_gen[i_adm_lane[LANE_INDEX_W-1:0]];
       req_slot_r       <= slot_index;
@@ -249,11 +247,11 @@ module epm_tracker_part
   logic               host_source;
 
   assign host_source            = (req_source_r == SRC_HOST);
-  assign admit_read             = req_valid_r && !req_write_r;
-  assign admit_write            = req_valid_r && req_write_r;
-  assign read_zero              = admit_read && req_zero_r;
-  assign read_forward           = admit_read && !req_zero_r && tail_pending;
-  assign read_to_dram           = admit_read && !req_zero_r && !tail_pending;
+  assign admit_read             = req_valid_r && !req_write_r && !i_req_drop;
+  assign admit_write            = req_valid_r && req_write_r && !i_req_drop;
+  assign read_zero              = admit_read && i_req_zero;
+  assign read_forward           = admit_read && !i_req_zero && tail_pending;
+  assign read_to_dram           = admit_read && !i_req_zero && !tail_pending;
 
   // Only reads that will still issue a RD hold a later write back
   assign war_new                = read_match & read_needs_rd_r & ~read_issue;
@@ -265,7 +263,7 @@ module epm_tracker_part
   assign o_sched_alloc.cls      = host_source ? req_cls_r : CLASS_BW;
 
   // Stage B, with the slot picked above
-  assign o_wb_write.valid       = i_adm_grant && i_adm_write;
+  assign o_wb_write.valid       = i_adm_valid && i_adm_write;
   assign o_wb_write.index       = slot_index;
   assign o_wb_write.data        = (i_adm_source == SRC_CLEAR) ? '0 : i_adm_data;
 
@@ -328,7 +326,7 @@ module epm_tracker_part
   logic [ENTRIES-1:0] write_freed;
   logic [ENTRIES-1:0] pin;
 
-  assign write_alloc = slot_taken_r;
+  assign write_alloc = admit_write ? slot_taken_r : '0;
   assign pin         = read_forward ? tail : '0;
 
   always_comb begin
@@ -404,29 +402,41 @@ module epm_tracker_part
 
   // ---- Free counts ----
   // An entry is counted as taken from stage B, a cycle before its allocation,
-  // so stage A sees the same counts as with allocation in stage B. The sums
-  // are formed from early signals, and the late stage-B decision and line
-  // free only select among them, the line free last. Pin is one-hot, so at
-  // most one pinned write is taken back from the write sum.
+  // and given back in the allocation cycle if the recheck drops the request.
+  // The sums are formed from early signals, and the drop and the line free
+  // only select among them. Pin is one-hot, so at most one pinned write is
+  // taken back from the write sum.
   logic [ENTRY_W:0] free_read_r;
   logic [ENTRY_W:0] free_write_r;
   logic [ENTRY_W:0] read_kept;
   logic [ENTRY_W:0] read_returned;
+  logic [ENTRY_W:0] read_returned_two;
   logic [ENTRY_W:0] write_sum;
+  logic [ENTRY_W:0] write_kept;
+  logic             read_dropped;
+  logic             write_dropped;
 
+  assign read_dropped = req_valid_r && !req_write_r && i_req_drop;
+  assign write_dropped = req_valid_r && req_write_r && i_req_drop;
   assign read_kept = reserve_read ? (free_read_r - 1'b1) : free_read_r;
   assign read_returned = reserve_read ? free_read_r : (free_read_r + 1'b1);
+  assign read_returned_two = reserve_read ? (free_read_r + 1'b1) : (free_read_r + (ENTRY_W + 1)'(2));
   assign write_sum = free_write_r + (ENTRY_W + 1)'($countones(
       freed_early
   )) - (ENTRY_W + 1)'((freed_early & pin) != '0);
+  assign write_kept = reserve_write ? (write_sum - 1'b1) : write_sum;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       free_read_r  <= (ENTRY_W + 1)'(ENTRIES);
       free_write_r <= (ENTRY_W + 1)'(ENTRIES);
     end else begin
-      free_read_r  <= i_line_free ? read_returned : read_kept;
-      free_write_r <= reserve_write ? (write_sum - 1'b1) : write_sum;
+      unique case ({i_line_free, read_dropped})
+        2'b00:   free_read_r <= read_kept;
+        2'b11:   free_read_r <= read_returned_two;
+        default: free_read_r <= read_returned;
+      endcase
+      free_write_r <= write_dropped ? (write_kept + 1'b1) : write_kept;
     end
   end
 
@@ -491,7 +501,7 @@ module epm_tracker_part
   always_comb begin
     o_epoch_live = '0;
     o_lane_old   = '0;
-    if (req_valid_r) begin
+    if (req_valid_r && !i_req_drop) begin
       o_epoch_live[req_epoch_r] = 1'b1;
       if (req_lane_use && (req_gen_r != i_lane_gen[req_lane_r[LANE_INDEX_W-1:0]])) begin
         o_lane_old[req_lane_r[LANE_INDEX_W-1:0]] = 1'b1;
@@ -529,9 +539,6 @@ module epm_tracker_part
     admit_write |-> req_slot_found_r && !write_valid_r[req_slot_r] && slot_taken_r[req_slot_r])
   else $error("epm_tracker_part: write allocated to a live or unpicked slot");
 
-  a_valid_granted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_adm_valid |-> i_adm_grant)
-  else $error("epm_tracker_part: request accepted without a grant");
 
   a_one_tail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) req_valid_r |-> $onehot0(tail))
@@ -582,13 +589,13 @@ module epm_tracker_part
   a_free_read_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(free_read_r) == $countones(
       ~read_valid_r
-  ) - int'(admit_read))
+  ) - int'(req_valid_r && !req_write_r))
   else $error("epm_tracker_part: free read count does not match the entries");
 
   a_free_write_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(free_write_r) == $countones(
       ~write_valid_r
-  ) - int'(admit_write))
+  ) - int'(req_valid_r && req_write_r))
   else $error("epm_tracker_part: free write count does not match the entries");
 
   // A wait that outlives the command it waits for is never cleared

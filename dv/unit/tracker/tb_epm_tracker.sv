@@ -39,6 +39,7 @@ module tb_epm_tracker;
   epm_short_rsp_t   [            1:0]              adm_rsp;
   logic                                            clr_admitted;
   epm_extent_t      [    EXTENTS-1:0]              extents;
+  epm_ext_update_t                                 ext_update;
   logic             [CLEAR_SLOTS-1:0]              clear_active;
   epm_extent_id_t   [CLEAR_SLOTS-1:0]              clear_extent;
   epm_clear_map_t   [CLEAR_SLOTS-1:0]              clear_map;
@@ -77,6 +78,7 @@ module tb_epm_tracker;
       .o_adm_rsp      (adm_rsp),
       .o_clr_admitted (clr_admitted),
       .i_extents      (extents),
+      .i_update       (ext_update),
       .i_clear_active (clear_active),
       .i_clear_extent (clear_extent),
       .i_clear_map    (clear_map),
@@ -167,6 +169,11 @@ module tb_epm_tracker;
   epm_line_t line_data[SC][$];
   int local_due[SC][$];
   epm_local_rd_t local_req[SC][$];
+  // Requests dropped by the recheck hold their entry for one cycle
+  int flip_rejects = 0;
+  int rd_dropped[SC];
+  int wr_dropped[SC];
+
   int ready_index[SC][$];
   epm_line_t ready_data[SC][$];
 
@@ -296,7 +303,11 @@ module tb_epm_tracker;
   endfunction
 
   function automatic bit zero_region(epm_dec_req_t req);
-    return clear_active[0] && (req.extent == clear_extent[0]) && !clear_map[0][req.region];
+    bit completing;
+    completing = ext_update.map_set && (ext_update.map_set_slot == '0) &&
+        (ext_update.map_set_region == req.region);
+    return clear_active[0] && (req.extent == clear_extent[0]) && !clear_map[0][req.region] &&
+        !completing;
   endfunction
 
   function automatic int free_tag(int lane);
@@ -871,19 +882,29 @@ module tb_epm_tracker;
         if (!lane_flushing[lane]) start_lane_reset(lane);
       end
 
-      // Drain epoch flips
+      // Drain epoch flips, each for the release of one host's extent. A
+      // request whose table read falls in the flip's cycle is stale.
+      ext_update = '0;
       if (traffic_on && rng.below(500) == 0) begin
         epoch = !epoch;
         epoch_flips++;
+        ext_update.flip        = 1'b1;
+        ext_update.flip_extent = epm_extent_id_t'(HOST_EXTENT + rng.below(NLANES));
       end
 
-      // Region 2 of the clearing extent is cleared once in the middle
+      // Region 2 of the clearing extent is cleared once in the middle. Its
+      // completion is forwarded a cycle before the map shows it.
       if (clear_stage == 0 && cycle > 8000) begin
         clear_stage = 1;
       end
       if (clear_stage == 1 && clear_admits_seen == SC * 2) begin
+        ext_update.map_set        = 1'b1;
+        ext_update.map_set_slot   = '0;
+        ext_update.map_set_region = 12'd2;
+        clear_stage               = 3;
+      end else if (clear_stage == 3) begin
         clear_map[0][2] = 1'b1;
-        clear_stage = 2;
+        clear_stage     = 2;
       end
 
       if (directed_step < 6) begin
@@ -1101,20 +1122,20 @@ module tb_epm_tracker;
         end
         blocked_checks++;
       end
-      if (free_read[sc] != (ENTRY_W + 1)'(ENTRIES - rd_count[sc])) begin
+      if (free_read[sc] != (ENTRY_W + 1)'(ENTRIES - rd_count[sc] - rd_dropped[sc])) begin
         fail($sformatf(
              "free read count %0d on subchannel %0d, expected %0d",
              free_read[sc],
              sc,
-             ENTRIES - rd_count[sc]
+             ENTRIES - rd_count[sc] - rd_dropped[sc]
              ));
       end
-      if (free_write[sc] != (ENTRY_W + 1)'(ENTRIES - wr_count[sc])) begin
+      if (free_write[sc] != (ENTRY_W + 1)'(ENTRIES - wr_count[sc] - wr_dropped[sc])) begin
         fail($sformatf(
              "free write count %0d on subchannel %0d, expected %0d",
              free_write[sc],
              sc,
-             ENTRIES - wr_count[sc]
+             ENTRIES - wr_count[sc] - wr_dropped[sc]
              ));
       end
     end
@@ -1196,6 +1217,7 @@ module tb_epm_tracker;
     bit           zero;
     bit           epoch;
     bit           gen;
+    bit           hits_scrub;
   } held_t;
 
   held_t held[$];
@@ -1206,6 +1228,7 @@ module tb_epm_tracker;
     int           index;
     bit           old_gen;
 
+    if (entry.hits_scrub) scrub_written = 1'b1;
     req     = entry.req;
     sc      = int'(req.sc);
     old_gen = (lane_gen[req.lane] != entry.gen);
@@ -1298,6 +1321,8 @@ module tb_epm_tracker;
     rsp_expect    = '0;
     reject_expect = '0;
     clr_expect    = 1'b0;
+    rd_dropped    = '{default: 0};
+    wr_dropped    = '{default: 0};
 
     // Allocation of the requests that passed stage B a cycle ago
     allocating = '0;
@@ -1327,6 +1352,7 @@ module tb_epm_tracker;
 
       // Every granted write is written to a slot that no live or held write uses
       entry.slot = -1;
+      entry.hits_scrub = 1'b0;
       if (req.is_write) begin
         if (!wb_write[sc].valid ||
             wb_write[sc].data != ((req.source == SRC_CLEAR) ? '0 : adm_data[k])) begin
@@ -1347,8 +1373,10 @@ module tb_epm_tracker;
         rsp_expect[k].opcode = req.is_write ? OPC_WRITE : OPC_READ;
         rsp_expect[k].host   = req.host;
         rsp_expect[k].tag    = req.tag;
-        if (!owner_ok(req) || req.stale) begin
+        if (!owner_ok(req) || req.stale ||
+            (ext_update.flip && (req.extent == ext_update.flip_extent))) begin
           rejects++;
+          if (!req.stale && owner_ok(req)) flip_rejects++;
           haddr_expect[k] = haddr_of[key];
           rsp_expect[k].valid  = 1'b1;
           rsp_expect[k].status = STS_ACCESS;
@@ -1356,6 +1384,8 @@ module tb_epm_tracker;
             reject_expect[k].valid = 1'b1;
             reject_expect[k].host  = req.host;
           end
+          if (req.is_write) wr_dropped[sc]++;
+          else rd_dropped[sc]++;
           continue;
         end
       end
@@ -1365,12 +1395,14 @@ module tb_epm_tracker;
           scrub_writebacks++;
           if (scrub_written || key != scrub_key) begin
             scrub_wb_dropped++;
+            wr_dropped[sc]++;
             continue;
           end
         end
         wr_count[sc]++;
-        if (scrub_open && key == scrub_key && req.source != SRC_SCRUB) scrub_written = 1'b1;
-        if (scrub_wb_pending && key == scrub_key && req.source != SRC_SCRUB) scrub_written = 1'b1;
+        // The tracker sees the write in its allocation cycle
+        entry.hits_scrub = (scrub_open || scrub_wb_pending) && key == scrub_key &&
+            req.source != SRC_SCRUB;
         if (host) begin
           rsp_expect[k].valid  = 1'b1;
           rsp_expect[k].status = STS_OK;
@@ -1564,6 +1596,7 @@ module tb_epm_tracker;
     col_issue     = '0;
     fwd_done      = '0;
     wr_data_done  = '0;
+    ext_update    = '0;
     dp_line_next  = '0;
     dp_line_valid = '0;
     dp_line       = '0;
@@ -1649,12 +1682,13 @@ module tb_epm_tracker;
     // Every feature must have been exercised
     if (forwards < 50 || zero_fills < 50 || rejects < 50 || drops < 5 || scrub_reads < 5 ||
         scrub_wb_dropped < 1 || scrub_writebacks - scrub_wb_dropped < 1 || clears_admitted != SC * 2 ||
-        clear_stage != 2 || lane_resets < 3 || epoch_flips < 10 || late_lines < 50) begin
+        clear_stage != 2 || lane_resets < 3 || epoch_flips < 10 || late_lines < 50 ||
+        flip_rejects < 1) begin
       fail($sformatf(
            {
              "coverage too low: forwards %0d zero fills %0d rejects %0d drops %0d scrub reads %0d",
              " write-backs %0d dropped %0d clears %0d stage %0d lane resets %0d epoch flips %0d",
-             " late lines %0d"
+             " late lines %0d flip rejects %0d"
            },
            forwards,
            zero_fills,
@@ -1667,7 +1701,8 @@ module tb_epm_tracker;
            clear_stage,
            lane_resets,
            epoch_flips,
-           late_lines
+           late_lines,
+           flip_rejects
            ));
     end
 
@@ -1676,6 +1711,8 @@ module tb_epm_tracker;
     $display("tb_epm_tracker: %0d lines, %0d old-generation drops in %0d lane resets",
              lines_delivered, drops, lane_resets);
     $display("tb_epm_tracker: %0d lines a cycle behind their early index", late_lines);
+    $display("tb_epm_tracker: %0d rejects for a table read in the cycle of an epoch flip",
+             flip_rejects);
     $display("tb_epm_tracker: %0d scrub reads, %0d write-backs, %0d dropped, %0d clears",
              scrub_reads, scrub_writebacks, scrub_wb_dropped, clears_admitted);
     $display("TEST PASSED");
