@@ -7,9 +7,10 @@ bind epm_tracker_part epm_tracker_part_props #(
 ) u_props (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
-    .i_adm_valid   (req_valid_r),
+    .i_adm_valid   (req_valid_r && !i_req_drop),
+    .i_req_held    (req_valid_r),
     .i_adm_write   (req_write_r),
-    .i_adm_zero    (req_zero_r),
+    .i_adm_zero    (i_req_zero),
     .i_adm_dram    (req_line_r),
     .i_adm_lane    (req_lane_r),
     .i_adm_host    (req_host_r),
@@ -32,8 +33,8 @@ bind epm_tracker_part epm_tracker_part_props #(
     .i_copy_index  (o_local_rd.write_index),
     .i_fwd_done    (i_fwd_done),
     .i_line_free   (i_line_free),
-    .i_line_index  (i_line_index),
-    .i_line_lane   (read_lane_r[i_line_index]),
+    .i_line_index  (line_index_r),
+    .i_line_lane   (read_lane_r[line_index_r]),
     .i_line_host   (o_line_host),
     .i_line_tag    (o_line_tag)
 );

@@ -9,7 +9,6 @@ module fv_epm_tracker_part
 ) (
     input logic           clk,
     input logic           rst_n,
-    input logic           adm_grant,
     input logic           adm_valid,
     input logic           adm_write,
     input epm_source_e    adm_source,
@@ -18,11 +17,13 @@ module fv_epm_tracker_part
     input epm_host_t      adm_host,
     input epm_tag_t       adm_tag,
     input logic           adm_line,
-    input logic           adm_zero,
+    input logic           req_drop,
+    input logic           req_zero,
     input epm_col_issue_t col_issue,
     input epm_slot_evt_t  fwd_done,
     input epm_slot_evt_t  wr_data_done,
-    input epm_entry_t     line_index,
+    input logic           line_lookup,
+    input epm_entry_t     lookup_index,
     input logic           line_free
 );
 
@@ -35,6 +36,7 @@ module fv_epm_tracker_part
   logic             [ENTRIES-1:0] wr_blocked;
   epm_wb_write_t                  wb_write;
   epm_local_rd_t                  local_rd;
+  epm_entry_t                     line_index;
   logic                           line_entry_valid;
   logic                           line_scrub;
   logic                           line_old;
@@ -58,7 +60,6 @@ module fv_epm_tracker_part
   ) u_dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
-      .i_adm_grant       (adm_grant),
       .i_adm_valid       (adm_valid),
       .i_adm_write       (adm_write),
       .i_adm_source      (adm_source),
@@ -68,7 +69,8 @@ module fv_epm_tracker_part
       .i_adm_tag         (adm_tag),
       .i_adm_dram        (adm_dram),
       .i_adm_data        ('0),
-      .i_adm_zero        (adm_zero),
+      .i_req_drop        (req_drop),
+      .i_req_zero        (req_zero),
       .i_epoch           (1'b0),
       .i_lane_gen        ('0),
       .o_free_read       (free_read),
@@ -80,8 +82,10 @@ module fv_epm_tracker_part
       .o_local_rd        (local_rd),
       .i_fwd_done        (fwd_done),
       .i_wr_data_done    (wr_data_done),
-      .i_line_index      (line_index),
+      .i_line_lookup      (line_lookup),
+      .i_line_lookup_index(lookup_index),
       .i_line_free       (line_free),
+      .o_line_index      (line_index),
       .o_line_entry_valid(line_entry_valid),
       .o_line_scrub      (line_scrub),
       .o_line_old        (line_old),
@@ -103,10 +107,8 @@ module fv_epm_tracker_part
   assume property (@(posedge clk) started_r || !rst_n);
 
   // ---- Admission ----
-  // Stage A admits only against the free counts of the partition, and stage B
-  // accepts only what stage A granted
-  m_valid_granted :
-  assume property (@(posedge clk) !adm_valid || adm_grant);
+  // Stage A admits only against the free counts of the partition, and the
+  // recheck may drop any request in the cycle after stage B
   m_read_room :
   assume property (@(posedge clk) !adm_valid || adm_write || (free_read != '0));
   m_write_room :
@@ -167,7 +169,26 @@ module fv_epm_tracker_part
   m_fwd_done :
   assume property (@(posedge clk) !fwd_done.valid || (copies_r[fwd_done.index] != '0));
 
+  // The data path offers the index of an owed line once its output is free,
+  // and frees only the line that was looked up
+  logic line_held_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      line_held_r <= 1'b0;
+    end else if (line_lookup) begin
+      line_held_r <= 1'b1;
+    end else if (line_free) begin
+      line_held_r <= 1'b0;
+    end
+  end
+
+  m_lookup :
+  assume property (@(posedge clk)
+    !line_lookup || ((!line_held_r || line_free) && line_owed_r[lookup_index] &&
+                     !(line_held_r && (lookup_index == line_index))));
+
   m_line_free :
-  assume property (@(posedge clk) !line_free || line_owed_r[line_index]);
+  assume property (@(posedge clk) !line_free || (line_held_r && line_owed_r[line_index]));
 
 endmodule

@@ -137,7 +137,6 @@ module epm_clear_engine
   logic            demand_new_r;
   epm_region_evt_t pend_r;
   epm_region_evt_t reply_r;
-  logic                   demand_arrives;
   epm_region_evt_t done_r;
   epm_region_evt_t current;
   logic            demand_arrives;

@@ -127,6 +127,7 @@ module epm_core
   epm_local_rd_t      [SUBCHANNELS-1:0]                   local_rd;
   epm_slot_evt_t      [SUBCHANNELS-1:0]                   fwd_done;
   epm_slot_evt_t      [SUBCHANNELS-1:0]                   wr_data_done;
+  epm_slot_evt_t      [SUBCHANNELS-1:0]                   dp_line_next;
   logic               [SUBCHANNELS-1:0]                   dp_line_valid;
   epm_dp_line_t       [SUBCHANNELS-1:0]                   dp_line;
   logic               [SUBCHANNELS-1:0]                   dp_line_ready;
@@ -301,6 +302,7 @@ module epm_core
       .o_adm_rsp      (o_hp_adm_rsp),
       .o_clr_admitted (clr_admitted),
       .i_extents      (extents),
+      .i_update       (ext_update),
       .i_clear_active (clear_active),
       .i_clear_extent (clear_extent),
       .i_clear_map    (clear_map),
@@ -318,6 +320,7 @@ module epm_core
       .o_local_rd     (local_rd),
       .i_fwd_done     (fwd_done),
       .i_wr_data_done (wr_data_done),
+      .i_dp_line_next (dp_line_next),
       .i_dp_line_valid(dp_line_valid),
       .i_dp_line      (dp_line),
       .o_dp_line_ready(dp_line_ready),
@@ -410,6 +413,7 @@ module epm_core
         .i_local_rd  (local_rd[sc]),
         .o_fwd_done  (fwd_done[sc]),
         .i_rd_burst  (rd_burst[sc]),
+        .o_line_next (dp_line_next[sc]),
         .o_line_valid(dp_line_valid[sc]),
         .o_line      (dp_line[sc]),
         .i_line_ready(dp_line_ready[sc]),

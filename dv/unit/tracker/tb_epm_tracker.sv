@@ -39,6 +39,7 @@ module tb_epm_tracker;
   epm_short_rsp_t   [            1:0]              adm_rsp;
   logic                                            clr_admitted;
   epm_extent_t      [    EXTENTS-1:0]              extents;
+  epm_ext_update_t                                 ext_update;
   logic             [CLEAR_SLOTS-1:0]              clear_active;
   epm_extent_id_t   [CLEAR_SLOTS-1:0]              clear_extent;
   epm_clear_map_t   [CLEAR_SLOTS-1:0]              clear_map;
@@ -56,6 +57,7 @@ module tb_epm_tracker;
   epm_local_rd_t    [         SC-1:0]              local_rd;
   epm_slot_evt_t    [         SC-1:0]              fwd_done;
   epm_slot_evt_t    [         SC-1:0]              wr_data_done;
+  epm_slot_evt_t    [         SC-1:0]              dp_line_next;
   logic             [         SC-1:0]              dp_line_valid;
   epm_dp_line_t     [         SC-1:0]              dp_line;
   logic             [         SC-1:0]              dp_line_ready;
@@ -76,6 +78,7 @@ module tb_epm_tracker;
       .o_adm_rsp      (adm_rsp),
       .o_clr_admitted (clr_admitted),
       .i_extents      (extents),
+      .i_update       (ext_update),
       .i_clear_active (clear_active),
       .i_clear_extent (clear_extent),
       .i_clear_map    (clear_map),
@@ -93,6 +96,7 @@ module tb_epm_tracker;
       .o_local_rd     (local_rd),
       .i_fwd_done     (fwd_done),
       .i_wr_data_done (wr_data_done),
+      .i_dp_line_next (dp_line_next),
       .i_dp_line_valid(dp_line_valid),
       .i_dp_line      (dp_line),
       .o_dp_line_ready(dp_line_ready),
@@ -165,8 +169,24 @@ module tb_epm_tracker;
   epm_line_t line_data[SC][$];
   int local_due[SC][$];
   epm_local_rd_t local_req[SC][$];
+  // Requests dropped by the recheck hold their entry for one cycle
+  int flip_rejects = 0;
+  int rd_dropped[SC];
+  int wr_dropped[SC];
+
   int ready_index[SC][$];
   epm_line_t ready_data[SC][$];
+
+  // Data path output register. The next line's index is offered a cycle
+  // ahead, and one line in eight comes a cycle late, as a corrected line does,
+  // with no index offered in between.
+  bit out_valid[SC];
+  int out_index[SC];
+  epm_line_t out_data[SC];
+  bit late_wait[SC];
+  int late_index[SC];
+  epm_line_t late_data[SC];
+  int late_lines = 0;
 
   // Expectations for registered outputs
   epm_short_rsp_t [1:0] rsp_expect;
@@ -283,7 +303,11 @@ module tb_epm_tracker;
   endfunction
 
   function automatic bit zero_region(epm_dec_req_t req);
-    return clear_active[0] && (req.extent == clear_extent[0]) && !clear_map[0][req.region];
+    bit completing;
+    completing = ext_update.map_set && (ext_update.map_set_slot == '0) &&
+        (ext_update.map_set_region == req.region);
+    return clear_active[0] && (req.extent == clear_extent[0]) && !clear_map[0][req.region] &&
+        !completing;
   endfunction
 
   function automatic int free_tag(int lane);
@@ -858,19 +882,29 @@ module tb_epm_tracker;
         if (!lane_flushing[lane]) start_lane_reset(lane);
       end
 
-      // Drain epoch flips
+      // Drain epoch flips, each for the release of one host's extent. A
+      // request whose table read falls in the flip's cycle is stale.
+      ext_update = '0;
       if (traffic_on && rng.below(500) == 0) begin
         epoch = !epoch;
         epoch_flips++;
+        ext_update.flip        = 1'b1;
+        ext_update.flip_extent = epm_extent_id_t'(HOST_EXTENT + rng.below(NLANES));
       end
 
-      // Region 2 of the clearing extent is cleared once in the middle
+      // Region 2 of the clearing extent is cleared once in the middle. Its
+      // completion is forwarded a cycle before the map shows it.
       if (clear_stage == 0 && cycle > 8000) begin
         clear_stage = 1;
       end
       if (clear_stage == 1 && clear_admits_seen == SC * 2) begin
+        ext_update.map_set        = 1'b1;
+        ext_update.map_set_slot   = '0;
+        ext_update.map_set_region = 12'd2;
+        clear_stage               = 3;
+      end else if (clear_stage == 3) begin
         clear_map[0][2] = 1'b1;
-        clear_stage = 2;
+        clear_stage     = 2;
       end
 
       if (directed_step < 6) begin
@@ -956,11 +990,16 @@ module tb_epm_tracker;
           ready_data[sc].push_back(line_data[sc].pop_front());
         end
 
-        dp_line_valid[sc] = (ready_index[sc].size() > 0);
+        dp_line_valid[sc] = out_valid[sc];
         dp_line[sc]       = '0;
-        if (dp_line_valid[sc]) begin
-          dp_line[sc].index = epm_entry_t'(ready_index[sc][0]);
-          dp_line[sc].data  = ready_data[sc][0];
+        if (out_valid[sc]) begin
+          dp_line[sc].index = epm_entry_t'(out_index[sc]);
+          dp_line[sc].data  = out_data[sc];
+        end
+        dp_line_next[sc] = '0;
+        if (!late_wait[sc] && ready_index[sc].size() > 0) begin
+          dp_line_next[sc].valid = 1'b1;
+          dp_line_next[sc].index = epm_entry_t'(ready_index[sc][0]);
         end
       end
 
@@ -1083,20 +1122,20 @@ module tb_epm_tracker;
         end
         blocked_checks++;
       end
-      if (free_read[sc] != (ENTRY_W + 1)'(ENTRIES - rd_count[sc])) begin
+      if (free_read[sc] != (ENTRY_W + 1)'(ENTRIES - rd_count[sc] - rd_dropped[sc])) begin
         fail($sformatf(
              "free read count %0d on subchannel %0d, expected %0d",
              free_read[sc],
              sc,
-             ENTRIES - rd_count[sc]
+             ENTRIES - rd_count[sc] - rd_dropped[sc]
              ));
       end
-      if (free_write[sc] != (ENTRY_W + 1)'(ENTRIES - wr_count[sc])) begin
+      if (free_write[sc] != (ENTRY_W + 1)'(ENTRIES - wr_count[sc] - wr_dropped[sc])) begin
         fail($sformatf(
              "free write count %0d on subchannel %0d, expected %0d",
              free_write[sc],
              sc,
-             ENTRIES - wr_count[sc]
+             ENTRIES - wr_count[sc] - wr_dropped[sc]
              ));
       end
     end
@@ -1178,6 +1217,7 @@ module tb_epm_tracker;
     bit           zero;
     bit           epoch;
     bit           gen;
+    bit           hits_scrub;
   } held_t;
 
   held_t held[$];
@@ -1188,6 +1228,7 @@ module tb_epm_tracker;
     int           index;
     bit           old_gen;
 
+    if (entry.hits_scrub) scrub_written = 1'b1;
     req     = entry.req;
     sc      = int'(req.sc);
     old_gen = (lane_gen[req.lane] != entry.gen);
@@ -1280,6 +1321,8 @@ module tb_epm_tracker;
     rsp_expect    = '0;
     reject_expect = '0;
     clr_expect    = 1'b0;
+    rd_dropped    = '{default: 0};
+    wr_dropped    = '{default: 0};
 
     // Allocation of the requests that passed stage B a cycle ago
     allocating = '0;
@@ -1309,6 +1352,7 @@ module tb_epm_tracker;
 
       // Every granted write is written to a slot that no live or held write uses
       entry.slot = -1;
+      entry.hits_scrub = 1'b0;
       if (req.is_write) begin
         if (!wb_write[sc].valid ||
             wb_write[sc].data != ((req.source == SRC_CLEAR) ? '0 : adm_data[k])) begin
@@ -1329,8 +1373,10 @@ module tb_epm_tracker;
         rsp_expect[k].opcode = req.is_write ? OPC_WRITE : OPC_READ;
         rsp_expect[k].host   = req.host;
         rsp_expect[k].tag    = req.tag;
-        if (!owner_ok(req) || req.stale) begin
+        if (!owner_ok(req) || req.stale ||
+            (ext_update.flip && (req.extent == ext_update.flip_extent))) begin
           rejects++;
+          if (!req.stale && owner_ok(req)) flip_rejects++;
           haddr_expect[k] = haddr_of[key];
           rsp_expect[k].valid  = 1'b1;
           rsp_expect[k].status = STS_ACCESS;
@@ -1338,6 +1384,8 @@ module tb_epm_tracker;
             reject_expect[k].valid = 1'b1;
             reject_expect[k].host  = req.host;
           end
+          if (req.is_write) wr_dropped[sc]++;
+          else rd_dropped[sc]++;
           continue;
         end
       end
@@ -1347,12 +1395,14 @@ module tb_epm_tracker;
           scrub_writebacks++;
           if (scrub_written || key != scrub_key) begin
             scrub_wb_dropped++;
+            wr_dropped[sc]++;
             continue;
           end
         end
         wr_count[sc]++;
-        if (scrub_open && key == scrub_key && req.source != SRC_SCRUB) scrub_written = 1'b1;
-        if (scrub_wb_pending && key == scrub_key && req.source != SRC_SCRUB) scrub_written = 1'b1;
+        // The tracker sees the write in its allocation cycle
+        entry.hits_scrub = (scrub_open || scrub_wb_pending) && key == scrub_key &&
+            req.source != SRC_SCRUB;
         if (host) begin
           rsp_expect[k].valid  = 1'b1;
           rsp_expect[k].status = STS_OK;
@@ -1395,6 +1445,35 @@ module tb_epm_tracker;
     held = next_held;
   endtask
 
+  // ---- Data path output ----
+  task automatic advance_output(int sc);
+    bit free;
+    free = !dp_line_valid[sc] || dp_line_ready[sc];
+    if (dp_line_valid[sc] && dp_line_ready[sc]) out_valid[sc] = 1'b0;
+    if (late_wait[sc]) begin
+      out_valid[sc] = 1'b1;
+      out_index[sc] = late_index[sc];
+      out_data[sc]  = late_data[sc];
+      late_wait[sc] = 1'b0;
+    end else if (free && dp_line_next[sc].valid) begin
+      int        index;
+      epm_line_t data;
+      index = ready_index[sc].pop_front();
+      data  = ready_data[sc].pop_front();
+      if (index != int'(dp_line_next[sc].index)) fail("early index model out of step");
+      if (rng.below(8) == 0) begin
+        late_wait[sc]  = 1'b1;
+        late_index[sc] = index;
+        late_data[sc]  = data;
+        late_lines++;
+      end else begin
+        out_valid[sc] = 1'b1;
+        out_index[sc] = index;
+        out_data[sc]  = data;
+      end
+    end
+  endtask
+
   // ---- Monitor: lines ----
   task automatic monitor_lines();
     int        expect_lane[$];
@@ -1406,9 +1485,9 @@ module tb_epm_tracker;
     scrub_seen  = 1'b0;
     for (int sc = 0; sc < SC; sc++) begin
       int index;
+      advance_output(sc);
       if (!(dp_line_valid[sc] && dp_line_ready[sc])) continue;
-      index = ready_index[sc].pop_front();
-      void'(ready_data[sc].pop_front());
+      index = int'(dp_line[sc].index);
       if (!rd_live[sc][index]) fail("line taken for a free read entry");
       if (rd_scrub[sc][index]) begin
         scrub_seen = 1'b1;
@@ -1517,6 +1596,8 @@ module tb_epm_tracker;
     col_issue     = '0;
     fwd_done      = '0;
     wr_data_done  = '0;
+    ext_update    = '0;
+    dp_line_next  = '0;
     dp_line_valid = '0;
     dp_line       = '0;
     line_ready    = '0;
@@ -1601,11 +1682,13 @@ module tb_epm_tracker;
     // Every feature must have been exercised
     if (forwards < 50 || zero_fills < 50 || rejects < 50 || drops < 5 || scrub_reads < 5 ||
         scrub_wb_dropped < 1 || scrub_writebacks - scrub_wb_dropped < 1 || clears_admitted != SC * 2 ||
-        clear_stage != 2 || lane_resets < 3 || epoch_flips < 10) begin
+        clear_stage != 2 || lane_resets < 3 || epoch_flips < 10 || late_lines < 50 ||
+        flip_rejects < 1) begin
       fail($sformatf(
            {
              "coverage too low: forwards %0d zero fills %0d rejects %0d drops %0d scrub reads %0d",
-             " write-backs %0d dropped %0d clears %0d stage %0d lane resets %0d epoch flips %0d"
+             " write-backs %0d dropped %0d clears %0d stage %0d lane resets %0d epoch flips %0d",
+             " late lines %0d flip rejects %0d"
            },
            forwards,
            zero_fills,
@@ -1617,7 +1700,9 @@ module tb_epm_tracker;
            clears_admitted,
            clear_stage,
            lane_resets,
-           epoch_flips
+           epoch_flips,
+           late_lines,
+           flip_rejects
            ));
     end
 
@@ -1625,6 +1710,9 @@ module tb_epm_tracker;
              reads_admitted, writes_admitted, forwards, zero_fills, rejects);
     $display("tb_epm_tracker: %0d lines, %0d old-generation drops in %0d lane resets",
              lines_delivered, drops, lane_resets);
+    $display("tb_epm_tracker: %0d lines a cycle behind their early index", late_lines);
+    $display("tb_epm_tracker: %0d rejects for a table read in the cycle of an epoch flip",
+             flip_rejects);
     $display("tb_epm_tracker: %0d scrub reads, %0d write-backs, %0d dropped, %0d clears",
              scrub_reads, scrub_writebacks, scrub_wb_dropped, clears_admitted);
     $display("TEST PASSED");
