@@ -314,11 +314,13 @@ module epm_tb_probe
       for (int q = 0; q < QUEUES; q++) begin
         if (tb_direct.u_dut.u_core.u_qos.head_valid[q] &&
             !tb_direct.u_dut.u_core.u_qos.req_valid[q] &&
-            int'(tb_direct.u_dut.u_core.u_qos.pres_sc[q]) != sc) begin
+            int'(tb_direct.u_dut.u_core.u_qos.park_ready[q] ?
+                 tb_direct.u_dut.u_core.u_qos.park_sc[q] :
+                 tb_direct.u_dut.u_core.u_qos.head_sc[q]) != sc) begin
           elsewhere = 1'b1;
         end
         if (tb_direct.u_dut.u_core.u_qos.req_valid[q] &&
-            int'(tb_direct.u_dut.u_core.u_qos.pres_sc[q]) == sc) begin
+            int'(tb_direct.u_dut.u_core.u_qos.req_sc[q]) == sc) begin
           waiting = 1'b1;
         end
       end
