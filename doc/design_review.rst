@@ -334,3 +334,91 @@ the table names one.
           register, several lines per region and zero              extended, and the protocol models document,
           writes in flight                                         section 2.4, lists what they leave out
    =====  ===========================================  ==========  ===========================================  ==========================================
+
+6 Review of the Changes for Timing and Bandwidth Closure
+========================================================
+
+The plan's changes for timing and bandwidth closure (one bus direction per
+subchannel, the bank group above the subchannel in the address map, stage A over
+registered request vectors, registered scheduler inputs and commands, an early
+entry index for the read return, and registered table reads) were reviewed by a
+reviewer with no part in them, who read the requirements, the plan and the
+specification and worked cases through the changes. Each finding below was fixed
+in the plan before the RTL was changed.
+
+.. table:: Findings on the changes for timing and bandwidth closure
+
+   =====  ===========================================  ==========  ===========================================  ==========================================
+   ID     Failing case                                 Severity    Outcome                                      Covered by
+   =====  ===========================================  ==========  ===========================================  ==========================================
+   R6-1   Twenty-four reads to rows of one bank, then  Hang        Fixed. Writes held by a hazard are left out  ``sched_direction_hazard``,
+          writes to the same lines. The write count                of the watermark count, and the bus leaves   ``direct_sched_hazard_writes``,
+          reaches the high watermark, the bus enters               write mode when no queued write can issue    ``switched_sched_hazard_writes``
+          write mode, every write waits for its
+          read's RD and no exit rule fires
+   R6-2   A latency-class read always waits, so the    Hang        Fixed. An aged write or a release drain      ``sched_direction_lat_stream``,
+          bus leaves write mode at once, writes                    gets one batch ahead of a waiting            ``direct_sched_lat_release``,
+          never issue and a Release never drains its               latency-class read, inside the latency       ``switched_sched_lat_release``
+          old epoch                                                class maximum
+   R6-3   A demand raised in the cycle its region      Data        Fixed. The extent-table and clear-map reads  ``decode_clear_race`` (demands at offsets
+          completes starts a second clear that         corruption  are write-first with forwarding of state,    -3 to +2 of a completion),
+          zeroes an admitted write, and a write whose              epoch and map writes, and a request whose    ``decode_release_race``, ``tracker``
+          table read launched in the cycle of a                    read launched in the flip cycle is marked    (forwarded epoch flips and region
+          Release passes as Active                                 stale                                        completions)
+   R6-4   A corrected line comes a cycle after its     Lost        Fixed. The data path flags a late line and   ``datapath_late_line``, ``datapath``,
+          early index, so the tracker takes no line    response    the tracker holds the looked-up fields for   ``tracker``
+          or another line for the entry                            its extra cycle
+   R6-5   The idle budget reaches 23 cycles at the     Target      Fixed. The decoder launches its extent read  ``direct_latency``, ``switched_latency``
+          worst clock phase, because a stage was       miss        from stage 1, the empty-bypass path leaves   (budget in the microarchitecture,
+          added to a measured figure                               the extent check to the stage B recheck,     section 9)
+                                                                   and the budget is kept as a worst-phase
+                                                                   table
+   =====  ===========================================  ==========  ===========================================  ==========================================
+
+7 Review of the Departures from the Plan
+========================================
+
+Where the RTL departs from the plan's changes for timing and bandwidth closure, a
+reviewer with no part in the changes worked cases through the RTL by hand, cycle
+by cycle (a grant and a retire in one cycle, a commit in the cycle of a grant, a
+full pool, a port flush, a reset in mid-operation). The departures are: QoS frees
+tracker room, lifts the clear rank and applies settings one cycle later, and drops
+a grant made in the cycle of its port's flush at the pool read; the data path's
+early index leads a clean line by one cycle and a corrected line by two; the host
+port adds credit events a cycle late and keeps crossing stores over 4,096 bits in
+a dual-clock RAM; the decoder launches its extent read from stage 1. Nothing was
+simulated for this review, and timing was not assessed. The QoS hint and queue
+modules, most of the host port and the scheduler were not read for it.
+
+.. table:: Findings on the departures from the plan
+
+   =====  ===========================================  ==========  ===========================================  ==========================================
+   ID     Failing case                                 Severity    Outcome                                      Covered by
+   =====  ===========================================  ==========  ===========================================  ==========================================
+   R7-1   A capped host's read is granted in the       Spec gap    The specification, section 12.1, now says    Not tested at the top level. The
+          first cycle of its port's flush. The bucket              that a request spends its line at the        scoreboard does not model the token
+          spends a line at the grant and the read is               grant, and that a request dropped after      level
+          dropped at the pool read, so the host stays              its grant keeps the line spent
+          out of profile for up to 256 cycles after
+          the port reopens
+   R7-2   Tracker room counted across a grant, a       None        Sound. Each grant is counted once as busy    ``qos``, ``qos_switched``
+          killed grant, a bypass, a reject and a                   until stage B reserves its entry
+          reset
+   R7-3   Clear lift one cycle late at the start and   None        Sound. At most one background zero write     ``decode_clear_race``,
+          end of a demand walk                                     goes at demand rank                          ``direct_clear_demand_starved``
+   R7-4   A flush in the grant, pool-read or stage B   None        Sound apart from R7-1. No slot, credit or    ``qos`` (lane flush phase),
+          cycle, and a parked-write grant in the                   retire is lost or doubled                    ``*_corner_reset_each``
+          flush cycle
+   R7-5   A commit in cycle C and a grant in C+1       None        Sound. Every setting applies to the grants   ``qos``, ``direct_qos_commit``,
+                                                                   of C+2                                       ``switched_qos_commit``
+   R7-6   A corrected line behind its index, back-     None        Sound. The held fields match the line, and   ``datapath_late_line``, ``tracker``
+          pressure, a flush in the held cycle, and a               a flip or slot start in the check cycle is
+          flip in the stage B and check cycles                     rejected or waited for
+   R7-7   Credit reuse around the one-cycle late       None        Sound. No credit returns before the          ``host_port_direct``,
+          add, and the RAM-backed crossing FIFO's                  overflow check counts it free, and the head  ``host_port_switched``,
+          head                                                     data is loaded before the pointer shows it   ``common_cdc_fifo_ram``
+   R7-8   A Release against the stage-1 extent read,   None        Sound. A read before the Draining write      ``decode_release_race``,
+          and a demand on the region of the                        reaches the pool by the flip and is marked   ``decode_clear_race``
+          background cursor                                        stale, and a takeover leaves no gap or
+                                                                   duplicate write
+   =====  ===========================================  ==========  ===========================================  ==========================================

@@ -1113,8 +1113,10 @@ first to last, and requests of one rank share the subchannel round robin.
    ====  ===================================================================
 
 Each host has a token bucket that holds tokens in units of 1/256 line. It gains
-``RATE`` tokens every core cycle up to ``DEPTH`` lines, and each admitted
-bandwidth-class request of an in-profile host spends one line. A host is in
+``RATE`` tokens every core cycle up to ``DEPTH`` lines, and each bandwidth-class
+request of an in-profile host spends one line when admission grants it. A request
+that a port reset or the stage B recheck drops after its grant keeps that line
+spent. A host is in
 profile while its bucket holds at least one line after the spending of every
 request already admitted. An out-of-profile host is served at rank 5, or not at
 all while its ``CAP_MODE`` is set. Latency-class requests neither spend tokens
