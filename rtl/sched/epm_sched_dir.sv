@@ -53,16 +53,24 @@ module epm_sched_dir
   // Writes held by a hazard are not in the free count, so they neither reach
   // the high watermark nor keep the bus in write mode.
   logic write_mode_r;
+  logic full_r;
+  logic full_now;
   logic enter_write;
   logic leave_write;
   logic change;
+
+  // Write mode entered only because no read was queued gives way to the next
+  // read at once, so an idle read never waits behind background zero writes.
+  // Write mode that reached the high watermark or serves an urgent write runs
+  // down to the low watermark as before.
+  assign full_now = (i_wr_free_count >= COUNT_W'(i_wr_high)) || wr_urgent;
 
   assign enter_write = (i_wr_free_count != '0) &&
       ((!rd_urgent && ((i_wr_free_count >= COUNT_W'(i_wr_high)) || !i_rd_any)) ||
        (wr_urgent && (!rd_urgent || batch_done)));
 
   assign leave_write = (i_wr_free_count == '0) ||
-      (!wr_urgent && i_rd_any && (i_wr_free_count <= COUNT_W'(i_wr_low))) ||
+      (!wr_urgent && i_rd_any && ((i_wr_free_count <= COUNT_W'(i_wr_low)) || !full_r)) ||
       (!wr_urgent && i_rd_lat) || (rd_urgent && batch_done);
 
   assign change = write_mode_r ? leave_write : enter_write;
@@ -70,13 +78,16 @@ module epm_sched_dir
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       write_mode_r   <= 1'b0;
+      full_r         <= 1'b0;
       batch_cols_r   <= '0;
       batch_cycles_r <= '0;
     end else if (change) begin
       write_mode_r   <= !write_mode_r;
+      full_r         <= !write_mode_r && full_now;
       batch_cols_r   <= '0;
       batch_cycles_r <= '0;
     end else begin
+      if (write_mode_r && full_now) full_r <= 1'b1;
       if ((write_mode_r ? i_wr_issue : i_rd_issue) && !batch_done) begin
         batch_cols_r <= batch_cols_r + 1'b1;
       end
