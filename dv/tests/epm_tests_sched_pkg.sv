@@ -466,7 +466,7 @@ package epm_tests_sched_pkg;
   // Release itself, so its limit is a hang guard only.
   class epm_test_lat_release extends epm_sched_test;
     localparam int WRITES        = 4;
-    localparam int LAT_DEPTH     = 4;
+    localparam int LAT_DEPTH     = 8;
     localparam int WRITE_CAP     = 256;
     localparam int RELEASE_GUARD = 20000;
 

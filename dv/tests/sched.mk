@@ -6,8 +6,6 @@
 TOP_TESTS += direct_sched_aged_read
 direct_sched_aged_read_BUILD := direct
 direct_sched_aged_read_ARGS  := +test=aged_read +refresh=0 +verilator+seed+4101 $(TOP_RUN)
-# Known failure: on the scheduler before the bus-direction rules the first aged read had no RD after 40,000 cycles
-direct_sched_aged_read_XFAIL := 1
 
 TOP_TESTS += switched_sched_aged_read
 switched_sched_aged_read_BUILD := switched
