@@ -41,8 +41,6 @@ switched_sched_lat_release_ARGS  := +test=lat_release +refresh=0 +verilator+seed
 TOP_TESTS += direct_sched_park_wait
 direct_sched_park_wait_BUILD := direct
 direct_sched_park_wait_ARGS  := +test=park_wait +verilator+seed+4301 $(TOP_RUN)
-# Known failure: the last run, with shallower streams, kept the subchannels at 19.4% of peak, under the saturation the limit needs
-direct_sched_park_wait_XFAIL := 1
 
 TOP_TESTS += direct_sched_park_wait_three
 direct_sched_park_wait_three_BUILD := direct
