@@ -1314,9 +1314,11 @@ page-timer precharge never changes it.
                        urgent write is queued and either no urgent read is queued
                        or the read batch is done
    Write to read       ``F`` is 0, or no urgent write is queued and either a read
-                       is queued with ``F`` at ``WR_LOW`` or below or a
-                       latency-class read is queued, or an urgent read is queued
-                       and the write batch is done
+                       is queued with ``F`` at ``WR_LOW`` or below, a read is
+                       queued and write mode was entered with neither ``F`` at
+                       ``WR_HIGH`` nor an urgent write queued and has met
+                       neither since, or a latency-class read is queued, or an
+                       urgent read is queued and the write batch is done
    ==================  ===========================================================
 
 A request that enters its queue in core cycle c is seen by the mode decision of
