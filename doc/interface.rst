@@ -832,8 +832,8 @@ those of DDR5-4800B with 16 Gb x4 devices in same-bank refresh mode.
    \                        POSTPONE_MAX  19:16   4         RW
    \                        SAME_BANK     24      1         RW
    \                        REF_ENABLE    25      1         RW
-   0x0120   SCHED0          WR_HIGH       5:0     24        RW, write drain starts at this many writes
-   \                        WR_LOW        13:8    8         RW, write drain stops at this many writes
+   0x0120   SCHED0          WR_HIGH       5:0     24        RW, write mode entered at this many free writes
+   \                        WR_LOW        13:8    8         RW, write mode left at this many free writes
    0x0124   SCHED1          RD_AGE_CAP    11:0    256       RW, cycles
    \                        WR_AGE_CAP    27:16   1024      RW, cycles
    0x0128   PAGE            PAGE_MIN      7:0     8         RW, cycles
@@ -1144,8 +1144,8 @@ when all of the conditions below hold in that core cycle:
   between the grant and stage B.
 
 The clear therefore never holds more than 8 write entries of a subchannel on
-idle capacity, and with ``WR_HIGH`` above 8 it never starts a write drain by
-itself. On an idle block every cycle is idle capacity, so the clear runs at
+idle capacity, and with ``WR_HIGH`` above 8 it never brings the bus into write
+mode by the count (section 12.4). On an idle block every cycle is idle capacity, so the clear runs at
 its full rate of one zero write per core cycle. Zero writes demanded by a held
 host write (rank 2) are not limited by these conditions. While a demanded
 region is being cleared, every zero write waiting for admission ranks at 2,
