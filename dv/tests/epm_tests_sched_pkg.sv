@@ -493,6 +493,9 @@ package epm_tests_sched_pkg;
       int              write_host;
       lat_host   = mem(1);
       write_host = mem(0);
+      // The whole test takes well under 100,000 core cycles when the writes
+      // and the Release drain, so a run past 200,000 is a hang
+      env.cycle_limit = 200_000;
       early_write(REG_SCHED1, {4'h0, 12'(WRITE_CAP), 4'h0, 12'd256});
       early_write(REG_CLEAR_RATE, 32'h0);
       open_hosts(lat_host);

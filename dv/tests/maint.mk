@@ -22,12 +22,9 @@ direct_fwq_queue_BUILD := direct
 direct_fwq_queue_ARGS  := +test=fwq_queue +verilator+seed+3804 $(TOP_RUN)
 
 # ---- Patrol scrub interval, pause and walk order ----
-# Known failure: on the walker this test last ran against, the second scrub RD
-# after the first enable followed the first by 114 cycles at INTERVAL 400
 TOP_TESTS += direct_scrub_interval
 direct_scrub_interval_BUILD := direct
 direct_scrub_interval_ARGS  := +test=scrub_interval +verilator+seed+3805 $(TOP_RUN)
-direct_scrub_interval_XFAIL := 1
 
 # ---- Histogram read while its lane streams samples ----
 TOP_TESTS += direct_hist_stream
