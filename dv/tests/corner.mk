@@ -118,7 +118,7 @@ direct_corner_sched_drain_XFAIL := 1
 TOP_TESTS += direct_corner_page_close
 direct_corner_page_close_BUILD := direct
 direct_corner_page_close_ARGS  := +test=page_close +refresh=0 +verilator+seed+3502 $(TOP_RUN)
-# Known failure: reads issue without the auto-precharge the test expects since the bus-direction change (not analysed)
+# Known failure: reads issue without the auto-precharge the test expects on the tree with the bus-direction rules and the new address map (not analysed)
 direct_corner_page_close_XFAIL := 1
 
 # ---- Error log ----
@@ -146,13 +146,13 @@ direct_model_t4_ARGS  := +test=model_t4 +verilator+seed+3704 $(TOP_RUN)
 TOP_TESTS += direct_model_t6
 direct_model_t6_BUILD := direct
 direct_model_t6_ARGS  := +test=model_t6 +verilator+seed+3706 $(TOP_RUN)
-# Known failure: completed writes do not reach the DRAM within 20,000 cycles on an idle block since the bus-direction change (not analysed)
+# Known failure: completed writes do not reach the DRAM within 20,000 cycles on an idle block, on the tree with the bus-direction rules and the new address map (not analysed)
 direct_model_t6_XFAIL := 1
 
 TOP_TESTS += direct_model_t7
 direct_model_t7_BUILD := direct
 direct_model_t7_ARGS  := +test=model_t7 +verilator+seed+3707 $(TOP_RUN)
-# Known failure: completed writes do not reach the DRAM within 20,000 cycles since the bus-direction change (not analysed)
+# Known failure: completed writes do not reach the DRAM within 20,000 cycles, on the tree with the bus-direction rules and the new address map (not analysed)
 direct_model_t7_XFAIL := 1
 
 TOP_TESTS += direct_model_e1
