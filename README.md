@@ -174,10 +174,17 @@ of test and coverage. The run had reached the mutants when this was written.
 | `make mutants` | 36 rows, 30 live after two rows were drawn to replace rows whose lines the credit and QoS rewrites removed. Result not yet known when this was written |
 | `make model` | All five checks pass (`make model`, run outside CI), with the extent model refusing a stale request at the epoch flip |
 
-## Layout
+## Place and route
 
-`make pnr` has not completed a layout, so the layout table of a release is not
-given yet (see known issues).
+`make pnr` (ASAP7, stock OpenROAD flow, one config and SDC) completed the layout
+below, on commit a7e8b2b, whose refresh RTL is that of this tree. It ran at low
+priority beside `.ci/run`, so its time is long. The scrub, data path and PHY
+interface units of the default list were not laid out, and no other unit meets
+timing in `make synth` yet.
+
+| Unit (build), size | Cells | Area (um2) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | Routed nets | DRC | Flow time |
+|---|---|---|---|---|---|---|---|---|---|---|
+| refresh (direct), full size | 4,769 | 613 | 41% | +605.4 ps | +10.0 ps | +928.2 ps | +24.0 ps | 4,469 of 4,469 | 0 | 43 min |
 
 ## Known issues
 
@@ -239,10 +246,10 @@ weakness found while building the block. A release needs every one of them close
   line by two, where the plan says two for every line (reviewed, section 7 of the
   design review). Whether the one-cycle chain from the host-port ready to the
   tracker's lookup register closes at 600 MHz is not known.
-- `make pnr` exists, but no layout finished: both runs so far were stopped by lack of
-  memory in detailed routing while the rest of the block was built on the same
-  machine. The layout table is therefore empty. The gate-level check of a
-  synthesized netlist (one top-level test, and reset from X in Icarus) is not built.
+- `make pnr` has laid out only the refresh unit (passing). The other units that meet
+  timing were not run, the rest do not meet timing yet, and the gate-level check of
+  a synthesized netlist (one top-level test, and reset from X in Icarus) is not
+  built.
 - The 2-core time of `.ci/run` has not been measured. The attempt was stopped by lack
   of memory. The 8-core time is given below.
 - Mutants are built without coverage, apart from the test builds, and each mutant
