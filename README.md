@@ -171,7 +171,7 @@ of test and coverage. The run had reached the mutants when this was written.
 | `make elab` | No latch, loop, undriven or multiply driven net in either build. 216 s |
 | `make coverage` | Verilator line and branch points of `rtl/`, from the data of every passing run of `make test`: lines 720 of 723 (99.6%), branches 1,128 of 1,138 (99.1%), no exclusions. Cover points: 50 of 50 hit. 191 s |
 | `make formal` | Seven proofs pass, and a time-out or undecided proof fails the target. Unbounded: `age_matrix` (4 entries), `sched_dir` (the bound on each bus mode, and no write mode held by hazard-held writes) and `refresh` in all-bank mode. Bounded: `refresh` in same-bank mode at depth 50 with `T_REFI` at the specification's least value, `tracker` (one partition at full size, two lines) at depth 13 with a cover task, `sched_queue` (age-cap marking, 32 entries) at depth 12, `cdc_fifo` in both directions at the specified 500 and 600 MHz clock ratio at depth 80, and `extent_mgr` at depth 13. 643 s beside the tests |
-| `make mutants` | 36 rows, 30 live after two rows were drawn to replace rows whose lines the credit and QoS rewrites removed. Result not yet known when this was written |
+| `make mutants` | 33 rows run, 30 live after two rows were drawn to replace rows whose lines the rewrites removed (M05, M16 and M30 are gone). In the run: 19 killed, 3 proved equivalent (M18, M22, M25), M19 and M21 waived, M13 survived, and five rows (M04, M09, M14, M27, M32) could not run because their tests failed unmutated. Rerun alone on the final tree with M04 moved to `datapath_late_line` and M09 to `secded`, those five are killed, and M13 survives every scheduler unit test. The target therefore fails, and `.ci/run` lists it as a known failing target. 464 s, 25 CPU-minutes |
 | `make model` | All five checks pass (`make model`, run outside CI), with the extent model refusing a stale request at the epoch flip |
 
 ## Place and route
@@ -252,6 +252,11 @@ weakness found while building the block. A release needs every one of them close
   built.
 - The 2-core time of `.ci/run` has not been measured. The attempt was stopped by lack
   of memory. The 8-core time is given below.
+- `make mutants` fails: mutant M13 (`col_oldest[e] && aged_r[e]` made `||` in the
+  scheduler queue's aged-column term) survives every scheduler unit test since the
+  bus-direction change, and two rows are waived already, so it needs a new test or a
+  proof. `.ci/run` names `mutants` as a known failing target, which runs and prints
+  its result without failing the job alone.
 - Mutants are built without coverage, apart from the test builds, and each mutant
   rebuilds its whole testbench.
 - The token bucket spends a line at the grant, also for a request that a port reset
