@@ -32,13 +32,13 @@ switched_sched_hazard_writes_ARGS  := +test=hazard_writes +refresh=0 +verilator+
 TOP_TESTS += direct_sched_lat_release
 direct_sched_lat_release_BUILD := direct
 direct_sched_lat_release_ARGS  := +test=lat_release +refresh=0 +verilator+seed+4203 $(TOP_RUN)
-# Known failure: with eight latency-class reads in flight the run went on for over six minutes (four took 12 s), so writes or the Release drain may starve under the stream (not analysed)
+# Known failure: with eight latency-class reads in flight the Release is still busy after its 20,000-cycle guard, so the drain starves under the stream (not analysed)
 direct_sched_lat_release_XFAIL := 1
 
 TOP_TESTS += switched_sched_lat_release
 switched_sched_lat_release_BUILD := switched
 switched_sched_lat_release_ARGS  := +test=lat_release +refresh=0 +verilator+seed+4204 $(TOP_RUN)
-# Known failure: with eight latency-class reads in flight the run went on for over six minutes (four took 12 s), so writes or the Release drain may starve under the stream (not analysed)
+# Known failure: with eight latency-class reads in flight the Release is still busy after its 20,000-cycle guard, so the drain starves under the stream (not analysed)
 switched_sched_lat_release_XFAIL := 1
 
 # ---- Longest wait of a parked write ----

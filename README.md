@@ -191,12 +191,12 @@ timing in `make synth` yet.
 Each line below is a missed target, a test that fails, a feature not yet built or a
 weakness found while building the block. A release needs every one of them closed.
 
-- A steady latency-class read stream with eight reads in flight keeps writes or a
-  Release drain from finishing: `direct_sched_lat_release` and
-  `switched_sched_lat_release` (known failures) do not end, where the same test with
-  four reads in flight ended in about 12 s. This is a possible hang of the
-  bus-direction rules against finding R6-2 of the design review, and it is not
-  analysed.
+- A steady latency-class read stream with eight reads in flight keeps a Release
+  from finishing: in `direct_sched_lat_release` and `switched_sched_lat_release`
+  (known failures) the Release is still busy 20,000 cycles after it was written,
+  where the same test with four reads in flight passed. This is a hang of the
+  bus-direction rules against finding R6-2 of the design review, not yet analysed,
+  and the test now stops at a 200,000-cycle watchdog.
 - `direct_model_t6` and `direct_model_t7` fail (known failures): writes whose
   completion the host has seen never reach the DRAM within 20,000 cycles on an
   otherwise idle block. Both passed before the bus-direction rules, the new address
