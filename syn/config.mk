@@ -114,7 +114,10 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # ---- Floorplan and placement ----
-export CORE_UTILIZATION = 40
+# The scrubber's error reports give it 2,724 pins, more than the die of a
+# 40% utilization can place along its edge, so its core is drawn at 18%.
+PIN_BOUND_DESIGNS      := direct/scrub switched/scrub
+export CORE_UTILIZATION = $(if $(filter $(EPM_BUILD)/$(EPM_UNIT),$(PIN_BOUND_DESIGNS)),18,40)
 export PLACE_DENSITY    = 0.60
 export MACRO_PLACE_HALO = 2 2
 

@@ -123,6 +123,10 @@ if {[llength $host_clocks] > 0} {
 
 # Core-clock inputs get their budget as a maximum and minimum delay from the
 # port, which with ideal clocks equals an input delay of the same share. The
+# register that drives such an input in the block sits on the same core clock
+# tree, so the unit's own clock insertion delay is left out of both checks.
+# Counting it made every input-to-register path of the PHY interface fail hold
+# by about the tree's insertion delay after clock tree synthesis. The
 # table inputs of the decoder, tracker and extent manager are tens of
 # thousands of ports, and one input delay per port slows OpenSTA's arrival
 # search from seconds to hours.
@@ -135,9 +139,9 @@ foreach port [all_inputs] {
 if {[llength $core_inputs] > 0} {
   set_driving_cell -lib_cell $port_driver $core_inputs
   set core_clock [get_clocks core_clk]
-  set_max_delay -from $core_inputs -to $core_clock \
+  set_max_delay -ignore_clock_latency -from $core_inputs -to $core_clock \
     [expr {(1.0 - $input_max_share) * $core_period}]
-  set_min_delay -from $core_inputs -to $core_clock [expr {-$input_min}]
+  set_min_delay -ignore_clock_latency -from $core_inputs -to $core_clock [expr {-$input_min}]
 }
 
 foreach port [all_outputs] {
