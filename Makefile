@@ -28,8 +28,10 @@ export OBJCACHE CCACHE_DIR
 COVERAGE   ?= 1
 # Code that runs once is compiled without optimization. With coverage its
 # files hold every point's registration, and the top-level builds spent most
-# of their time optimizing them.
-VFLAGS     := --binary --timing --assert -Wall --x-initial unique -j $(JOBS) \
+# of their time optimizing them. Every C++ file that Verilator writes is
+# compiled alone, whatever the job count, so that a mutant of a test build
+# takes each file its line leaves unchanged from the object cache.
+VFLAGS     := --binary --timing --assert -Wall --x-initial unique -j $(JOBS) --output-groups 0 \
               -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -Idv/tb rtl/lint/waivers.vlt
 VLT_FILES  := rtl/lint/waivers.vlt
 ifeq ($(COVERAGE),1)
@@ -140,13 +142,14 @@ define build_recipe
 	fi
 endef
 
-# The Verilator runtime is the same in every build. The model build compiles
-# it first and the unit builds wait for it, so that they take it from the
-# object cache instead of compiling it each.
-RUNTIME_FIRST ?= $(if $(OBJCACHE),$(BUILD)/top/model/V$(model_TB))
+# The Verilator runtime is the same in every build with timing. The first
+# unit build compiles it and the other builds wait for it, so that they take
+# it from the object cache instead of compiling it each. The model build has
+# no timing and compiles another runtime.
+RUNTIME_FIRST ?= $(if $(OBJCACHE),$(call unit_bin,$(firstword $(filter common_fifo,$(UNIT_BUILDS)) $(UNIT_BUILDS))))
 
 define unit_build_rule
-$(call unit_bin,$(1)): $$($(1)_SRCS) $(VLT_FILES) | $$(RUNTIME_FIRST)
+$(call unit_bin,$(1)): $$($(1)_SRCS) $(VLT_FILES) | $$(filter-out $(call unit_bin,$(1)),$$(RUNTIME_FIRST))
 	$(call build_recipe,$(BUILD)/unit/$(1),$(call unit_bin,$(1)),$$($(1)_FLAGS),$$($(1)_TOP),$$($(1)_SRCS))
 endef
 $(foreach b,$(UNIT_BUILDS),$(eval $(call unit_build_rule,$(b))))
@@ -154,7 +157,7 @@ $(foreach b,$(UNIT_BUILDS),$(eval $(call unit_build_rule,$(b))))
 # Top-level builds run one at a time, each on every job, to bound memory
 TOP_BEFORE :=
 define build_rule
-$(BUILD)/top/$(1)/V$$($(1)_TB): $$($(1)_SRCS) $(VLT_FILES) | $(TOP_BEFORE)
+$(BUILD)/top/$(1)/V$$($(1)_TB): $$($(1)_SRCS) $(VLT_FILES) | $(TOP_BEFORE) $$(RUNTIME_FIRST)
 	@echo "build: $(1)"
 	$(call build_recipe,$(BUILD)/top/$(1),$(BUILD)/top/$(1)/V$($(1)_TB),$$($(1)_FLAGS),$$($(1)_TB),$$($(1)_SRCS))
 TOP_BEFORE := $(BUILD)/top/$(1)/V$($(1)_TB)
@@ -228,8 +231,9 @@ formal:
 # Units whose own tests pass; their rows of dv/mutants/mutants.tsv run here
 MUTANT_UNITS ?= common regs decode qos tracker datapath sched host_port
 
+# Mutants build with the flags and object cache of make test
 mutants:
-	@COVERAGE=0 MUTANT_JOBS=$(JOBS) python3 dv/mutants/run.py $(MUTANT_UNITS)
+	@MUTANT_JOBS=$(JOBS) python3 dv/mutants/run.py $(MUTANT_UNITS)
 
 # Adds rows until the table holds MUTANT_ROWS live ones. The table is then
 # committed before the next run.

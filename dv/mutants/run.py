@@ -19,11 +19,10 @@ kill. The run fails with fewer than LIVE_ROWS live rows, and the draw target
 then adds rows to the table.
 
 Every test first runs once on the unmutated tree, unless make test has just run
-it, and its mutants run only if it passes there. Mutant builds keep every C++
-file that Verilator writes as a compile unit of its own and go through ccache
-where it is installed, so that a mutant compiles only the few files its line
-changes. One mutant of each test runs before the others of that test, so that
-they find its objects in the cache. A row listed in equivalent.tsv is proved instead of run: its module is
+it, and its mutants run only if it passes there. A mutant is built with the
+flags of make test and through the same object cache, so that it compiles only
+the C++ files that its line changes and takes every other object from the test
+build. A row listed in equivalent.tsv is proved instead of run: its module is
 elaborated from both trees, and the mutant is equivalent if the two netlists
 are the same or Yosys proves them equivalent.
 """
@@ -70,30 +69,18 @@ def locate(lines, number, old):
 
 
 def build_env():
+    """The environment of make test, with its object cache."""
     env = dict(os.environ)
     if shutil.which("ccache"):
         env["OBJCACHE"] = "ccache"
-        env["CCACHE_DIR"] = str((ROOT / "ccache").resolve())
+        env.setdefault("CCACHE_DIR", str(Path("build/ccache").resolve()))
         env["CCACHE_SLOPPINESS"] = "pch_defines,time_macros"
     return env
 
 
-def test_flags():
-    """Each test's own Verilator flags, as the test makefiles set them."""
-    dump = subprocess.run(["make", "-pq", "--no-print-directory", "lint"], capture_output=True,
-                          text=True, check=False).stdout
-    flags = {}
-    for line in dump.splitlines():
-        name, _, value = line.partition(" := ")
-        if name.endswith("_FLAGS") and " " not in name:
-            flags[name[:-len("_FLAGS")]] = value
-    return flags
-
-
-def run_test(tree, build, test, flags):
+def run_test(tree, build, test):
     """Builds and runs one test in a tree, returns its result line."""
     subprocess.run(["make", "--no-print-directory", "JOBS=1", f"BUILD={build}", "RUNTIME_FIRST=",
-                    f"{test}_FLAGS={flags.get(test, '')} --output-groups 0",
                     f"{build}/results/{test}.result"],
                    cwd=tree, env=build_env(), stdout=subprocess.DEVNULL,
                    stderr=subprocess.DEVNULL, check=False)
@@ -108,8 +95,7 @@ class Unmutated:
     as it stands.
     """
 
-    def __init__(self, tests, flags):
-        self.flags = flags
+    def __init__(self, tests):
         self.locks = {test: threading.Lock() for test in tests}
         self.results = {}
 
@@ -123,7 +109,7 @@ class Unmutated:
                 if current.exists() and fresh:
                     self.results[test] = f"{current.read_text().strip()} in make test"
                 else:
-                    self.results[test] = run_test(".", BASE, test, self.flags) or "no result"
+                    self.results[test] = run_test(".", BASE, test) or "no result"
             return self.results[test]
 
 
@@ -171,7 +157,7 @@ def prove(work, module):
     return proved, "equiv_status: every signal proved" if proved else "equiv_status: unproved"
 
 
-def run(row, modules, flags, unmutated):
+def run(row, modules, unmutated):
     ident, unit, path, number, _kind, old, new, test = row
     work = ROOT / ident
     shutil.rmtree(work, ignore_errors=True)
@@ -200,7 +186,7 @@ def run(row, modules, flags, unmutated):
             return "EQUIVALENT", f"{where}, {modules[ident]}: {status}"
     if not unmutated.result(test).startswith("PASS"):
         return "ERROR", f"{where}, unmutated {test}: {unmutated.result(test)}"
-    result = run_test(work, "build", test, flags)
+    result = run_test(work, "build", test)
     if result is None:
         return "ERROR", "no result"
     verdict = f"{where}, {result}"
@@ -215,10 +201,10 @@ def run(row, modules, flags, unmutated):
     return "SURVIVED", verdict
 
 
-def timed(row, modules, flags, unmutated):
+def timed(row, modules, unmutated):
     """Runs one row and adds its wall-clock time to the detail."""
     start = time.monotonic()
-    outcome, detail = run(row, modules, flags, unmutated)
+    outcome, detail = run(row, modules, unmutated)
     return outcome, f"{detail}, {time.monotonic() - start:.0f} s in all"
 
 
@@ -251,25 +237,11 @@ def main():
     known = listed_ids(KNOWN)
     modules = listed_modules(EQUIVALENT)
     jobs = int(os.environ.get("MUTANT_JOBS", "2"))
-    flags = test_flags()
-    unmutated = Unmutated({row[7] for row in rows}, flags)
+    unmutated = Unmutated({row[7] for row in rows})
     first = sorted({row[7] for row in rows if row[0] not in modules})
-    # One mutant of each test builds first, with an empty object cache. The
-    # other mutants of the test then compile only the files their line
-    # changes, instead of several of them compiling everything at once.
-    leaders = {}
-    for index, row in enumerate(rows):
-        if row[0] not in modules:
-            leaders.setdefault(row[7], index)
-    waves = [sorted(leaders.values()),
-             [index for index in range(len(rows)) if index not in leaders.values()]]
-    outcomes = [None] * len(rows)
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         list(pool.map(unmutated.result, first))
-        for wave in waves:
-            for index, outcome in zip(wave, pool.map(
-                    lambda index: timed(rows[index], modules, flags, unmutated), wave)):
-                outcomes[index] = outcome
+        outcomes = list(pool.map(lambda row: timed(row, modules, unmutated), rows))
     for test, result in sorted(unmutated.results.items()):
         print(f"unmutated\t{test}\t{result}")
     bad = 0
