@@ -28,10 +28,8 @@ export OBJCACHE CCACHE_DIR
 COVERAGE   ?= 1
 # Code that runs once is compiled without optimization. With coverage its
 # files hold every point's registration, and the top-level builds spent most
-# of their time optimizing them. Every C++ file that Verilator writes is
-# compiled alone, whatever the job count, so that a mutant of a test build
-# takes each file its line leaves unchanged from the object cache.
-VFLAGS     := --binary --timing --assert -Wall --x-initial unique -j $(JOBS) --output-groups 0 \
+# of their time optimizing them.
+VFLAGS     := --binary --timing --assert -Wall --x-initial unique -j $(JOBS) \
               -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -Idv/tb rtl/lint/waivers.vlt
 VLT_FILES  := rtl/lint/waivers.vlt
 ifeq ($(COVERAGE),1)
@@ -148,9 +146,15 @@ endef
 # no timing and compiles another runtime.
 RUNTIME_FIRST ?= $(if $(OBJCACHE),$(call unit_bin,$(firstword $(filter common_fifo,$(UNIT_BUILDS)) $(UNIT_BUILDS))))
 
+# Every C++ file of a unit build is compiled alone, whatever the job count,
+# so that a mutant takes each file that its line leaves unchanged from the
+# object cache. The top-level builds keep Verilator's grouping, which saves
+# compile time on their hundreds of small files.
+UNIT_VFLAGS := --output-groups 0
+
 define unit_build_rule
 $(call unit_bin,$(1)): $$($(1)_SRCS) $(VLT_FILES) | $$(filter-out $(call unit_bin,$(1)),$$(RUNTIME_FIRST))
-	$(call build_recipe,$(BUILD)/unit/$(1),$(call unit_bin,$(1)),$$($(1)_FLAGS),$$($(1)_TOP),$$($(1)_SRCS))
+	$(call build_recipe,$(BUILD)/unit/$(1),$(call unit_bin,$(1)),$(UNIT_VFLAGS) $$($(1)_FLAGS),$$($(1)_TOP),$$($(1)_SRCS))
 endef
 $(foreach b,$(UNIT_BUILDS),$(eval $(call unit_build_rule,$(b))))
 
