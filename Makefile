@@ -141,9 +141,10 @@ define build_recipe
 endef
 
 # The Verilator runtime is the same in every build with timing. The first
-# unit build compiles it and the other builds wait for it, so that they take
-# it from the object cache instead of compiling it each. The model build has
-# no timing and compiles another runtime.
+# unit build compiles it and the other unit builds wait for it, so that they
+# take it from the object cache instead of compiling it each. The model build
+# has no timing and compiles another runtime. The top-level builds wait for
+# nothing, since the first of them is the longest job of make test.
 RUNTIME_FIRST ?= $(if $(OBJCACHE),$(call unit_bin,$(firstword $(filter common_fifo,$(UNIT_BUILDS)) $(UNIT_BUILDS))))
 
 # Every C++ file of a unit build is compiled alone, whatever the job count,
@@ -161,7 +162,7 @@ $(foreach b,$(UNIT_BUILDS),$(eval $(call unit_build_rule,$(b))))
 # Top-level builds run one at a time, each on every job, to bound memory
 TOP_BEFORE :=
 define build_rule
-$(BUILD)/top/$(1)/V$$($(1)_TB): $$($(1)_SRCS) $(VLT_FILES) | $(TOP_BEFORE) $$(RUNTIME_FIRST)
+$(BUILD)/top/$(1)/V$$($(1)_TB): $$($(1)_SRCS) $(VLT_FILES) | $(TOP_BEFORE)
 	@echo "build: $(1)"
 	$(call build_recipe,$(BUILD)/top/$(1),$(BUILD)/top/$(1)/V$($(1)_TB),$$($(1)_FLAGS),$$($(1)_TB),$$($(1)_SRCS))
 TOP_BEFORE := $(BUILD)/top/$(1)/V$($(1)_TB)
@@ -198,9 +199,14 @@ coverage:
 	@for t in $(UNIT_TESTS) $(TOP_TESTS); do \
 	  [ -s $(RESULTS)/$$t.dat ] || echo "coverage: no data from $$t"; \
 	done
-	@verilator_coverage --write $(BUILD)/coverage.dat $(RESULTS)/*.dat
-	@python3 dv/coverage/report.py $(BUILD)/coverage.dat dv/coverage/exclusions.tsv \
-	  doc/test_plan.rst
+	@start=$$(date +%s); \
+	verilator_coverage --write $(BUILD)/coverage.dat $(RESULTS)/*.dat; status=$$?; \
+	echo "coverage: merge of $$(ls $(RESULTS)/*.dat | wc -l) data files ($$(( $$(date +%s) - start ))s)"; \
+	exit $$status
+	@start=$$(date +%s); \
+	python3 dv/coverage/report.py $(BUILD)/coverage.dat dv/coverage/exclusions.tsv \
+	  doc/test_plan.rst; status=$$?; \
+	echo "coverage: report ($$(( $$(date +%s) - start ))s)"; exit $$status
 
 # ---- Formal ----
 FORMAL_PROOFS := $(notdir $(patsubst %/,%,$(dir $(wildcard formal/*/*.sby))))
