@@ -49,10 +49,20 @@ package epm_tb_util_pkg;
 
   int unsigned failures = 0;
 
+  // A run stops at this many failures, so that a broken unit does not print
+  // a line a cycle. Zero lets every failure through.
+  int unsigned failure_limit = 0;
+
+  // Cycle and phase named in each failure, where the testbench keeps them
+  longint unsigned check_cycle = 0;
+  string           check_phase = "";
+
   // Counts a failed check and goes on, so that one run lists every mismatch
   function automatic void fail(input string text);
     failures++;
-    $display("FAIL %s", text);
+    if (check_phase != "") $display("FAIL cycle %0d (%s): %s", check_cycle, check_phase, text);
+    else $display("FAIL %s", text);
+    if (failure_limit != 0 && failures >= failure_limit) finish_test();
   endfunction
 
   function automatic void check(input bit condition, input string text);
@@ -71,7 +81,7 @@ package epm_tb_util_pkg;
   endfunction
 
   // ==========================================================================
-  // Watchdog and end of test
+  // Watchdogs and end of test
   // ==========================================================================
 
   task automatic watchdog(input string name, input longint limit);
@@ -81,10 +91,34 @@ package epm_tb_util_pkg;
     $fatal(1, "%s: watchdog expired", name);
   endtask
 
-  task automatic finish_test();
+  // Cycle watchdog of a unit that must make progress while work waits
+  class epm_stall_watchdog;
+    local string           name;
+    local longint unsigned limit;
+    local longint unsigned last;
+
+    function new(input string unit_name, input longint unsigned cycle_limit);
+      name  = unit_name;
+      limit = cycle_limit;
+      last  = 0;
+    endfunction
+
+    function void progress(input longint unsigned cycle);
+      last = cycle;
+    endfunction
+
+    // Fails and ends the run after limit cycles without progress
+    function void check(input longint unsigned cycle, input bit waiting);
+      if (!waiting || cycle - last <= limit) return;
+      fail($sformatf("%s: no progress for %0d cycles (watchdog)", name, cycle - last));
+      finish_test();
+    endfunction
+  endclass
+
+  function automatic void finish_test();
     if (failures != 0) $fatal(1, "%0d checks failed", failures);
     $display("TEST PASSED");
     $finish;
-  endtask
+  endfunction
 
 endpackage

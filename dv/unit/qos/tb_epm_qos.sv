@@ -135,9 +135,8 @@ module tb_epm_qos #(
   // ---- Test state ----
   epm_rng                          rng;
   int unsigned                     cycle = 0;
-  int unsigned                     last_grant = 0;
+  epm_stall_watchdog               stall = new("admission", STALL_LIMIT);
   int                              next_id = 1;
-  string                           phase = "reset";
 
   request_c                        queue_of          [MAX_HOSTS] [   2] [$];
   request_c                        last_write        [MAX_HOSTS] [   2];
@@ -183,13 +182,6 @@ module tb_epm_qos #(
   int first_grant_delay[$];
   int lat_delays[$];
   int two_grant_cycles;
-
-  // The monitor checks every cycle. The run stops after FAILURE_LIMIT
-  // failures to keep a broken unit from printing a line a cycle.
-  task automatic fail(string message);
-    epm_tb_util_pkg::fail($sformatf("cycle %0d (%s): %s", cycle, phase, message));
-    if (failures >= FAILURE_LIMIT) finish_test();
-  endtask
 
   function automatic epm_line_t random_line();
     epm_line_t value;
@@ -509,7 +501,7 @@ module tb_epm_qos #(
 
     if (&adm_valid && adm_req[0].sc == adm_req[1].sc) fail("two admissions to one subchannel");
     if (adm_valid != '0) begin
-      last_grant = cycle;
+      stall.progress(cycle);
       if (&adm_valid) two_grant_cycles++;
     end
 
@@ -659,10 +651,7 @@ module tb_epm_qos #(
       lane_slots[credit_evt[k].lane]--;
     end
 
-    if (int'(cycle - last_grant) > STALL_LIMIT && work_waiting()) begin
-      fail("no admission for too long (watchdog)");
-      finish_test();
-    end
+    stall.check(cycle, work_waiting());
   endtask
 
   function automatic bit work_waiting();
@@ -691,6 +680,7 @@ module tb_epm_qos #(
   always @(posedge clk) begin
     if (rst_n) begin
       cycle++;
+      check_cycle = cycle;
       if (clear_done.valid) begin
         cleared.push_back(clear_done);
         cleared_cycle.push_back(int'(cycle));
@@ -752,7 +742,7 @@ module tb_epm_qos #(
   endtask
 
   task automatic note_phase(string name);
-    phase = name;
+    check_phase = name;
     $display("tb_epm_qos: cycle %0d phase %s", cycle, name);
   endtask
 
@@ -773,7 +763,9 @@ module tb_epm_qos #(
     int held_write;
 
     if (!$value$plusargs("seed=%d", seed)) seed = DEFAULT_SEED;
-    rng = new(seed);
+    rng           = new(seed);
+    failure_limit = FAILURE_LIMIT;
+    check_phase   = "reset";
 
     default_settings();
     foreach (host_sc[host]) host_sc[host] = -1;
@@ -1304,18 +1296,23 @@ module tb_epm_qos #(
     wait_cycles(400);
     for (int host = 0; host < NHOSTS; host++) begin
       for (int cls = 0; cls < 2; cls++) begin
-        if (returned[host][cls] != granted[host][cls])
-          fail($sformatf("host %0d credits not all returned", host));
-        if (queue_of[host][cls].size() != 0)
-          fail($sformatf("host %0d requests never admitted", host));
+        check(returned[host][cls] == granted[host][cls],
+              $sformatf("host %0d credits not all returned", host));
+        check(queue_of[host][cls].size() == 0,
+              $sformatf("host %0d requests never admitted", host));
       end
     end
     for (int lane = 0; lane < NLANES; lane++) begin
-      if (lane_slots[lane] != 0) fail($sformatf("lane %0d pool slots not all freed", lane));
+      check(lane_slots[lane] == 0, $sformatf("lane %0d pool slots not all freed", lane));
     end
     $display(
         "tb_epm_qos: %0d grants (%0d latency, %0d bandwidth, %0d bypass, %0d clear, %0d scrub)",
         grants_total, grants_lat, grants_bw, bypass_grants, clear_grants, scrub_grants);
+    check_stimulus("latency-class grants", grants_lat, 1);
+    check_stimulus("bandwidth-class grants", grants_bw, 1);
+    check_stimulus("bypass grants", bypass_grants, 1);
+    check_stimulus("clear grants", clear_grants, 1);
+    check_stimulus("scrub grants", scrub_grants, 1);
     finish_test();
   end
 
