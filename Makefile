@@ -140,14 +140,22 @@ define build_recipe
 	fi
 endef
 
-# The Verilator runtime is the same in every build. The model build compiles
-# it first and the unit builds wait for it, so that they take it from the
-# object cache instead of compiling it each.
-RUNTIME_FIRST ?= $(if $(OBJCACHE),$(BUILD)/top/model/V$(model_TB))
+# The Verilator runtime is the same in every build with timing. The first
+# unit build compiles it and the other unit builds wait for it, so that they
+# take it from the object cache instead of compiling it each. The model build
+# has no timing and compiles another runtime. The top-level builds wait for
+# nothing, since the first of them is the longest job of make test.
+RUNTIME_FIRST ?= $(if $(OBJCACHE),$(call unit_bin,$(firstword $(filter common_fifo,$(UNIT_BUILDS)) $(UNIT_BUILDS))))
+
+# Every C++ file of a unit build is compiled alone, whatever the job count,
+# so that a mutant takes each file that its line leaves unchanged from the
+# object cache. The top-level builds keep Verilator's grouping, which saves
+# compile time on their hundreds of small files.
+UNIT_VFLAGS := --output-groups 0
 
 define unit_build_rule
-$(call unit_bin,$(1)): $$($(1)_SRCS) $(VLT_FILES) | $$(RUNTIME_FIRST)
-	$(call build_recipe,$(BUILD)/unit/$(1),$(call unit_bin,$(1)),$$($(1)_FLAGS),$$($(1)_TOP),$$($(1)_SRCS))
+$(call unit_bin,$(1)): $$($(1)_SRCS) $(VLT_FILES) | $$(filter-out $(call unit_bin,$(1)),$$(RUNTIME_FIRST))
+	$(call build_recipe,$(BUILD)/unit/$(1),$(call unit_bin,$(1)),$(UNIT_VFLAGS) $$($(1)_FLAGS),$$($(1)_TOP),$$($(1)_SRCS))
 endef
 $(foreach b,$(UNIT_BUILDS),$(eval $(call unit_build_rule,$(b))))
 
@@ -191,9 +199,14 @@ coverage:
 	@for t in $(UNIT_TESTS) $(TOP_TESTS); do \
 	  [ -s $(RESULTS)/$$t.dat ] || echo "coverage: no data from $$t"; \
 	done
-	@verilator_coverage --write $(BUILD)/coverage.dat $(RESULTS)/*.dat
-	@python3 dv/coverage/report.py $(BUILD)/coverage.dat dv/coverage/exclusions.tsv \
-	  doc/test_plan.rst
+	@start=$$(date +%s); \
+	verilator_coverage --write $(BUILD)/coverage.dat $(RESULTS)/*.dat; status=$$?; \
+	echo "coverage: merge of $$(ls $(RESULTS)/*.dat | wc -l) data files ($$(( $$(date +%s) - start ))s)"; \
+	exit $$status
+	@start=$$(date +%s); \
+	python3 dv/coverage/report.py $(BUILD)/coverage.dat dv/coverage/exclusions.tsv \
+	  doc/test_plan.rst; status=$$?; \
+	echo "coverage: report ($$(( $$(date +%s) - start ))s)"; exit $$status
 
 # ---- Formal ----
 FORMAL_PROOFS := $(notdir $(patsubst %/,%,$(dir $(wildcard formal/*/*.sby))))
@@ -228,8 +241,9 @@ formal:
 # Units whose own tests pass; their rows of dv/mutants/mutants.tsv run here
 MUTANT_UNITS ?= common regs decode qos tracker datapath sched host_port
 
+# Mutants build with the flags and object cache of make test
 mutants:
-	@COVERAGE=0 MUTANT_JOBS=$(JOBS) python3 dv/mutants/run.py $(MUTANT_UNITS)
+	@MUTANT_JOBS=$(JOBS) python3 dv/mutants/run.py $(MUTANT_UNITS)
 
 # Adds rows until the table holds MUTANT_ROWS live ones. The table is then
 # committed before the next run.
