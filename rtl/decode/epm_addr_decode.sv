@@ -77,61 +77,22 @@ module epm_addr_decode
 
   assign extent_sum = range_extent[range_index];
 
-  // ---- Table reads ----
-  // The extent entry and the clear-map bits are read from stage 1 into
-  // registers. Writes of the read's own cycle are forwarded, so the read sees
-  // the table as it stands at the end of that cycle.
-  epm_extent_id_t                   read_extent;
-  logic           [   REGION_W-1:0] read_region;
-  epm_extent_t                      read_entry;
-  logic           [CLEAR_SLOTS-1:0] read_map;
-  logic                             read_stale;
+  // ---- Stage 1 register ----
+  epm_extent_id_t             read_extent;
+  logic                       s1_valid_r;
+  logic           [OPC_W-1:0] s1_opcode_r;
+  epm_host_t                  s1_host_r;
+  epm_tag_t                   s1_tag_r;
+  epm_class_e                 s1_cls_r;
+  epm_haddr_t                 s1_addr_r;
+  epm_line_t                  s1_data_r;
+  logic                       s1_hit_r;
+  logic                       s1_past_end_r;
+  epm_extent_id_t             s1_extent_r;
+  logic                       s1_flip_r;
+  epm_extent_id_t             s1_flip_extent_r;
 
   assign read_extent = extent_sum[EXTENT_W-1:0];
-  assign read_region = i_msg.addr[EXTENT_OFFSET_W-1-:REGION_W];
-
-  always_comb begin
-    read_entry = i_extents[read_extent];
-    if (i_update.finish && (i_update.finish_extent == read_extent)) begin
-      read_entry.state = EXT_ACTIVE;
-      read_entry.dirty = 1'b0;
-    end
-    if (i_update.entry_write && (i_update.entry_extent == read_extent)) begin
-      read_entry = i_update.entry;
-    end
-  end
-
-  for (genvar slot = 0; slot < CLEAR_SLOTS; slot++) begin : g_map_read
-    always_comb begin
-      read_map[slot] = i_clear_map[slot][read_region];
-      if (i_update.map_set && (i_update.map_set_slot == CLEAR_SLOT_W'(slot)) &&
-          (i_update.map_set_region == read_region)) begin
-        read_map[slot] = 1'b1;
-      end
-      if (i_update.map_start && (i_update.map_start_slot == CLEAR_SLOT_W'(slot))) begin
-        read_map[slot] = 1'b0;
-      end
-    end
-  end
-
-  // A read in the cycle of an epoch flip reaches the pool after the pool has
-  // marked its requests, so it carries the mark itself.
-  assign read_stale = i_update.flip && (i_update.flip_extent == read_extent);
-
-  // ---- Stage 1 register ----
-  logic                             s1_valid_r;
-  logic           [      OPC_W-1:0] s1_opcode_r;
-  epm_host_t                        s1_host_r;
-  epm_tag_t                         s1_tag_r;
-  epm_class_e                       s1_cls_r;
-  epm_haddr_t                       s1_addr_r;
-  epm_line_t                        s1_data_r;
-  logic                             s1_hit_r;
-  logic                             s1_past_end_r;
-  epm_extent_id_t                   s1_extent_r;
-  epm_extent_t                      s1_entry_r;
-  logic           [CLEAR_SLOTS-1:0] s1_map_r;
-  logic                             s1_stale_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -143,20 +104,41 @@ module epm_addr_decode
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
-      s1_opcode_r   <= i_msg.opcode;
-      s1_host_r     <= host;
-      s1_tag_r      <= i_msg.tag;
-      s1_cls_r      <= i_msg.cls;
-      s1_addr_r     <= i_msg.addr;
-      s1_data_r     <= i_msg.data;
-      s1_hit_r      <= any_hit;
-      s1_past_end_r <= (extent_sum[EXT_SUM_W-1:EXTENT_W] != '0);
-      s1_extent_r   <= read_extent;
-      s1_entry_r    <= read_entry;
-      s1_map_r      <= read_map;
-      s1_stale_r    <= read_stale;
+      s1_opcode_r      <= i_msg.opcode;
+      s1_host_r        <= host;
+      s1_tag_r         <= i_msg.tag;
+      s1_cls_r         <= i_msg.cls;
+      s1_addr_r        <= i_msg.addr;
+      s1_data_r        <= i_msg.data;
+      s1_hit_r         <= any_hit;
+      s1_past_end_r    <= (extent_sum[EXT_SUM_W-1:EXTENT_W] != '0);
+      s1_extent_r      <= read_extent;
+      s1_flip_r        <= i_update.flip;
+      s1_flip_extent_r <= i_update.flip_extent;
     end
   end
+
+  // ---- Table reads ----
+  // The tables change only through the update port, so a read in stage 2 from
+  // the registered index sees them as a write-first read launched in stage 1
+  // would, and the range match and the table read fall in different cycles.
+  logic            [   REGION_W-1:0] read_region;
+  epm_extent_t                       read_entry;
+  logic            [CLEAR_SLOTS-1:0] read_map;
+  logic                              read_stale;
+  epm_ext_update_t                   unused_update;
+
+  assign read_region   = s1_addr_r[EXTENT_OFFSET_W-1-:REGION_W];
+  assign read_entry    = i_extents[s1_extent_r];
+  assign unused_update = i_update;
+
+  for (genvar slot = 0; slot < CLEAR_SLOTS; slot++) begin : g_map_read
+    assign read_map[slot] = i_clear_map[slot][read_region];
+  end
+
+  // A message in stage 1 during an epoch flip reaches the pool after the pool
+  // has marked its requests, so it carries the mark itself.
+  assign read_stale = s1_flip_r && (s1_flip_extent_r == s1_extent_r);
 
   // ---- Stage 2: extent check ----
   epm_extent_t                      entry;
@@ -170,7 +152,7 @@ module epm_addr_decode
   logic                             check_failed;
   logic                             unused_dirty;
 
-  assign entry = s1_entry_r;
+  assign entry = read_entry;
   assign unused_dirty = entry.dirty;
   assign access_ok = s1_hit_r && !s1_past_end_r && (entry.owner == s1_host_r) &&
       ((entry.state == EXT_ACTIVE) || (entry.state == EXT_CLEARING));
@@ -186,7 +168,7 @@ module epm_addr_decode
 
   for (genvar slot = 0; slot < CLEAR_SLOTS; slot++) begin : g_slot
     assign slot_uncleared[slot] = i_clear_active[slot] &&
-        (i_clear_extent[slot] == s1_extent_r) && !s1_map_r[slot];
+        (i_clear_extent[slot] == s1_extent_r) && !read_map[slot];
   end
 
   assign uncleared    = |slot_uncleared;
@@ -223,7 +205,7 @@ module epm_addr_decode
         req_r.region      <= region;
         req_r.uncleared   <= uncleared;
         req_r.same_line   <= 1'b0;
-        req_r.stale       <= s1_stale_r;
+        req_r.stale       <= read_stale;
         req_r.haddr_high  <= s1_addr_r[HADDR_W-1-:HOST_EXT_W];
 
         err_r.lane        <= epm_lane_t'(LANE);
@@ -270,6 +252,49 @@ module epm_addr_decode
       past_failed_r <= check_failed;
     end
   end
+
+  // The stage 2 read must equal a stage 1 read with the writes of that cycle
+  // forwarded, which holds only while the update port carries every write.
+  epm_extent_t                   fwd_entry;
+  logic        [CLEAR_SLOTS-1:0] fwd_map;
+  logic        [   REGION_W-1:0] fwd_region;
+  epm_extent_t                   fwd_entry_r;
+  logic        [CLEAR_SLOTS-1:0] fwd_map_r;
+
+  assign fwd_region = i_msg.addr[EXTENT_OFFSET_W-1-:REGION_W];
+
+  always_comb begin
+    fwd_entry = i_extents[read_extent];
+    if (i_update.finish && (i_update.finish_extent == read_extent)) begin
+      fwd_entry.state = EXT_ACTIVE;
+      fwd_entry.dirty = 1'b0;
+    end
+    if (i_update.entry_write && (i_update.entry_extent == read_extent)) begin
+      fwd_entry = i_update.entry;
+    end
+    for (int slot = 0; slot < CLEAR_SLOTS; slot++) begin
+      fwd_map[slot] = i_clear_map[slot][fwd_region];
+      if (i_update.map_set && (i_update.map_set_slot == CLEAR_SLOT_W'(slot)) &&
+          (i_update.map_set_region == fwd_region)) begin
+        fwd_map[slot] = 1'b1;
+      end
+      if (i_update.map_start && (i_update.map_start_slot == CLEAR_SLOT_W'(slot))) begin
+        fwd_map[slot] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      fwd_entry_r <= fwd_entry;
+      fwd_map_r   <= fwd_map;
+    end
+  end
+
+  a_read_write_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s1_valid_r |-> (read_entry == fwd_entry_r) && (read_map == fwd_map_r))
+  else $error("epm_addr_decode: table changed by a write missing from the update port");
 
   a_one_outcome :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -477,32 +477,22 @@ module tb_epm_addr_decode;
       end
       return;
     end
+    // The extent table and the maps change only through the update port
     changes = $urandom_range(0, 3);
     for (int i = 0; i < changes; i++) begin
-      case ($urandom_range(
-          0, 4
-      ))
-        0: ranges[$urandom_range(0, MAX_HOSTS-1)][$urandom_range(0, RANGES-1)] = random_range();
-        1, 2: extents[$urandom_range(0, EXTENTS-1)] = random_extent();
-        3: clear_active[$urandom_range(0, CLEAR_SLOTS-1)] = 1'($urandom);
-        default: begin
-          if ($urandom_range(0, 63) == 0) begin
-            int slot;
-            slot = $urandom_range(0, CLEAR_SLOTS - 1);
-            for (int w = 0; w < REGIONS / 32; w++) clear_map[slot][w*32+:32] = $urandom;
-          end else begin
-            clear_map[$urandom_range(0, CLEAR_SLOTS-1)][$urandom_range(0, REGIONS-1)] =
-                1'($urandom);
-          end
-        end
-      endcase
+      if ($urandom_range(0, 1) != 0) begin
+        ranges[$urandom_range(0, MAX_HOSTS-1)][$urandom_range(0, RANGES-1)] = random_range();
+      end else begin
+        clear_active[$urandom_range(0, CLEAR_SLOTS-1)] = 1'($urandom);
+      end
     end
   endtask
 
   // ---- Table writes of one cycle ----
   // A write is driven on the update port in the cycle it is made and reaches
   // the tables at the next cycle, as from the extent manager. Most are aimed
-  // at the extent and region of the message in stage 1.
+  // at the extent and region of the message in stage 1, and the rest keep
+  // the tables changing elsewhere.
   function automatic epm_ext_update_t pick_update(int extent, epm_haddr_t line_addr);
     epm_ext_update_t        u;
     epm_extent_id_t         aim;
@@ -511,7 +501,7 @@ module tb_epm_addr_decode;
     byte_addr        = {line_addr, 6'b0};
     aim              = ((extent >= 0) && ($urandom_range(0, 1) != 0)) ? 9'(extent) : 9'($urandom);
     u                = '0;
-    u.entry_write    = ($urandom_range(0, 7) == 0);
+    u.entry_write    = ($urandom_range(0, 3) == 0);
     u.entry_extent   = aim;
     u.entry          = random_extent();
     u.finish         = ($urandom_range(0, 7) == 0);
