@@ -188,11 +188,15 @@ Each read is write-first. The update port of the extent manager (``o_update``)
 carries the writes of every cycle (a table entry written by a command, a finished
 clear, a drain epoch flip, a slot start that empties a map and a region
 completion), and a reader forwards those that match its address into its read
-register. The decoders launch the table and map reads from stage 1 with the
-extent index of the range match and the region bits of the host address, so
-stage 2 keeps its cycle. A request whose table read was launched in the cycle of
-an epoch flip reaches the pool one cycle after the pool marked the requests of
-the extent, so the decoder marks it stale itself. The clear engine shares one
+register. The decoders register the extent index of the range match and the
+region bits of the host address in stage 1 and read the table and the maps in
+stage 2. The tables are registers that change only by the writes of the update
+port, so this read returns them as they stood after the writes of the stage 1
+cycle, which is the value of a write-first read launched in stage 1, while the
+range match and the table read fall in different cycles. A request in stage 1
+in the cycle of an epoch flip reaches the pool one cycle after the pool marked
+the requests of the extent, so the decoder registers the flip in stage 1 and
+marks the request stale itself. The clear engine shares one
 read of each map between an arriving demand and the background walk, the demand
 first, and a demand carries its map bits while it waits. Without the forwarding,
 a demand raised in the cycle its region completes would start a second clear
@@ -555,8 +559,8 @@ cycles.
    Stage                                                  Cycles
    =====================================================  ======
    Host register, crossing write, synchronizer            5.2
-   Decoder stage 1, extent-table read launched            1
-   Decoder stage 2 with message checks                    1
+   Decoder stage 1, range match                           1
+   Decoder stage 2, table read and message checks         1
    Admission with stage A skipped                         1
    Tracker allocation                                     1
    Two-cycle selection                                    2
@@ -569,9 +573,9 @@ cycles.
    Total                                                  22
    =====================================================  ======
 
-The registered extent-table read of the decoder is launched from stage 1, so
-stage 2 keeps its cycle, and a request that takes the empty bypass has its extent
-checked by the stage B recheck alone. The budget is met exactly at the worst
+The decoder reads the extent table in stage 2 from the index registered in
+stage 1, so the decoder keeps its two cycles, and a request that takes the empty
+bypass has its extent checked by the stage B recheck alone. The budget is met exactly at the worst
 phase, so any further register on this path must be paid for by another stage.
 The measured figures of ``direct_latency`` and ``switched_latency`` are given in
 the README.

@@ -41,7 +41,7 @@ type
   end;
 
   Op    : enum { RD, WR };
-  Phase : enum { IDLE, QUEUED, HELD, READING, ANSWERED };
+  Phase : enum { IDLE, DECODED, QUEUED, HELD, READING, ANSWERED };
 
   Request: record
     phase : Phase;
@@ -133,6 +133,11 @@ end;
 function usable(s: Slot): boolean;
 begin
   return slot[s].state = SLOT_FREE & quiet(s);
+end;
+
+function decoding(h: Host): boolean;
+begin
+  return exists t: Tag do host[h].req[t].phase = DECODED endexists;
 end;
 
 function holding(h: Host): boolean;
@@ -324,7 +329,9 @@ begin
 end;
 
 -- Every request of the extent still queued or held at the flip was decoded
--- before the command. It is marked stale and refused, here at once.
+-- before the command. It is marked stale and refused, here at once. So is a
+-- request between its table read and the queue, which the decoder marks when
+-- the flip falls in its stage 1 and the pool marks on arrival otherwise.
 procedure flip();
 begin
   assert drained(1 - current) "epoch flipped onto a count that is not zero";
@@ -332,7 +339,8 @@ begin
   fw.phase := FW_DRAIN;
   for h: Host do
     for t: Tag do
-      if (host[h].req[t].phase = QUEUED | host[h].req[t].phase = HELD)
+      if (host[h].req[t].phase = DECODED | host[h].req[t].phase = QUEUED
+          | host[h].req[t].phase = HELD)
          & host[h].req[t].ext = fw.ext then
         if host[h].req[t].phase = QUEUED then
           drop_queued(h, t);
@@ -448,18 +456,31 @@ begin
 end;
 
 -- ---- Hosts ----
--- A request refused by decode is answered at once and leaves no state
+-- A request refused by decode is answered at once and leaves no state. One
+-- that passes holds the result of its table read until it reaches the queue,
+-- and table writes in between are not seen. The RTL bounds that window to
+-- one cycle and the model leaves it open. One request per host is between
+-- the two, which keeps the queue in issue order and removes no order.
 ruleset h: Host; t: Tag; op: Op; e: Ext; r: Region do
   rule "host issue"
-    host[h].req[t].phase = IDLE & !host[h].stalled & accessible(e, h)
+    host[h].req[t].phase = IDLE & !host[h].stalled & !decoding(h) & accessible(e, h)
   ==>
   begin
     alias q: host[h].req[t] do
-      q.phase  := QUEUED;
+      q.phase  := DECODED;
       q.op     := op;
       q.ext    := e;
       q.region := r;
     end;
+  end;
+end;
+
+ruleset h: Host; t: Tag do
+  rule "decoded request queued"
+    host[h].req[t].phase = DECODED
+  ==>
+  begin
+    host[h].req[t].phase := QUEUED;
     host[h].queue[host[h].queued] := t;
     host[h].queued := host[h].queued + 1;
   end;
@@ -735,6 +756,13 @@ cover "write held while its extent is released"
 
 cover "write held for a demand clear"
   exists h: Host do holding(h) endexists;
+
+cover "decoded request whose extent changed after its table read"
+  exists h: Host do
+    exists t: Tag do
+      host[h].req[t].phase = DECODED & !accessible(host[h].req[t].ext, h)
+    endexists
+  endexists;
 
 cover "queued request that stage B will refuse"
   exists h: Host do
