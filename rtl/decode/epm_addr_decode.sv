@@ -104,15 +104,21 @@ module epm_addr_decode
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
-      s1_opcode_r      <= i_msg.opcode;
-      s1_host_r        <= host;
-      s1_tag_r         <= i_msg.tag;
-      s1_cls_r         <= i_msg.cls;
-      s1_addr_r        <= i_msg.addr;
-      s1_data_r        <= i_msg.data;
-      s1_hit_r         <= any_hit;
-      s1_past_end_r    <= (extent_sum[EXT_SUM_W-1:EXTENT_W] != '0);
-      s1_extent_r      <= read_extent;
+      s1_opcode_r   <= i_msg.opcode;
+      s1_host_r     <= host;
+      s1_tag_r      <= i_msg.tag;
+      s1_cls_r      <= i_msg.cls;
+      s1_addr_r     <= i_msg.addr;
+      s1_data_r     <= i_msg.data;
+      s1_hit_r      <= any_hit;
+      s1_past_end_r <= (extent_sum[EXT_SUM_W-1:EXTENT_W] != '0);
+      s1_extent_r   <= read_extent;
+    end
+  end
+
+  // Epoch flip of the stage 1 cycle
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
       s1_flip_r        <= i_update.flip;
       s1_flip_extent_r <= i_update.flip_extent;
     end
