@@ -69,6 +69,7 @@ module epm_clear_engine
   epm_clear_map_t  [CLEAR_SLOTS-1:0]                 map_r;
   logic            [CLEAR_SLOTS-1:0][    WALK_W-1:0] next_region_r;
   logic            [CLEAR_SLOTS-1:0][    WALK_W-1:0] cleared_r;
+  logic            [CLEAR_SLOTS-1:0]                 last_region_r;
   logic            [CLEAR_SLOTS-1:0][INFLIGHT_W-1:0] inflight_r;
 
   logic            [CLEAR_SLOTS-1:0]                 slot_active;
@@ -117,10 +118,12 @@ module epm_clear_engine
   logic [CLEAR_SLOTS-1:0] region_set;
   logic [CLEAR_SLOTS-1:0] slot_finish;
 
+  // The count compare is registered (last_region_r), because the admission
+  // report reaches the update port through the finish in the same cycle.
   for (genvar slot = 0; slot < CLEAR_SLOTS; slot++) begin : g_complete
     assign region_set[slot]  = i_clr_admitted && head.last &&
         (head.slot == epm_slot_t'(slot)) && slot_active[slot];
-    assign slot_finish[slot] = region_set[slot] && (cleared_r[slot] == WALK_END - 1'b1);
+    assign slot_finish[slot] = region_set[slot] && last_region_r[slot];
   end
 
   assign o_finish_valid  = |slot_finish;
@@ -576,6 +579,7 @@ module epm_clear_engine
         slot_extent_r[slot] <= '0;
         next_region_r[slot] <= '0;
         cleared_r[slot]     <= '0;
+        last_region_r[slot] <= 1'b0;
         inflight_r[slot]    <= '0;
       end else begin
         if (slot_start[slot]) begin
@@ -594,9 +598,11 @@ module epm_clear_engine
         end
 
         if (slot_start[slot]) begin
-          cleared_r[slot] <= '0;
+          cleared_r[slot]     <= '0;
+          last_region_r[slot] <= (WALK_END == WALK_W'(1));
         end else if (region_set[slot]) begin
-          cleared_r[slot] <= cleared_r[slot] + 1'b1;
+          cleared_r[slot]     <= cleared_r[slot] + 1'b1;
+          last_region_r[slot] <= (cleared_r[slot] + 1'b1 == WALK_END - 1'b1);
         end
 
         if (load_slot[slot] && !pop_slot[slot]) begin
@@ -767,6 +773,11 @@ module epm_clear_engine
     a_cleared_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) cleared_r[slot] <= WALK_END)
     else $error("epm_clear_engine: slot %0d cleared more regions than it has", slot);
+
+    a_last_region :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      last_region_r[slot] == (cleared_r[slot] == WALK_END - 1'b1))
+    else $error("epm_clear_engine: slot %0d last-region flag disagrees with its count", slot);
 
     for (genvar other = slot + 1; other < CLEAR_SLOTS; other++) begin : g_pair
       a_one_slot_per_extent :
