@@ -449,7 +449,10 @@ tRRD_S and tRRD_L for ACTs, and never tFAW.
 ===========
 
 Write data is encoded with a (40,32) SEC-DED code per beat on its way to the PHY.
-Read data is checked eight beats a cycle. A clean line is forwarded in the same
+The PHY interface registers each command of the scheduler before it packs the
+slots, so a command given by the scheduler in core cycle ``n`` is driven on
+``o_phy_cmd`` in cycle ``n + 2``. Its write-data fetch and read-data capture are
+timed from the registered command. Read data is checked eight beats a cycle. A clean line is forwarded in the same
 stage. A line with a syndrome goes through one correction stage, and the stream
 stays on the delayed path until the next idle cycle, so lines never collide. An
 uncorrectable beat poisons the whole line.

@@ -245,6 +245,7 @@ module tb_epm_datapath;
   int quiet_left;
   bit first_after_reset;
   epm_phy_slots_t slots_prev;
+  epm_phy_slots_t slots_due;
 
   // Latency measurement
   int lat_step;
@@ -481,6 +482,13 @@ module tb_epm_datapath;
     report_due = 1'b0;
   endfunction
 
+  // The PHY interface registers the scheduler's command and drives the slots
+  // from a second register, so the slots of a command are due two cycles on
+  function automatic void shift_slots();
+    slots_due  = slots_prev;
+    slots_prev = '0;
+  endfunction
+
   // ==========================================================================
   // Output checks
   // ==========================================================================
@@ -488,8 +496,8 @@ module tb_epm_datapath;
   task automatic check_outputs();
     epm_phy_slots_t expected;
 
-    // Command slots one cycle after the scheduler
-    expected = slots_prev;
+    // Command slots two cycles after the scheduler
+    expected = slots_due;
     if (phy_cmd !== expected) begin
       $fatal(1, "cycle %0d: PHY slots %h, expected %h", cyc, phy_cmd, expected);
     end
@@ -895,8 +903,8 @@ module tb_epm_datapath;
       if (w_busy[i] && w_done[i] && w_pins[i] == 0) w_busy[i] = 1'b0;
     end
 
-    rst_n      = !reset_now;
-    slots_prev = '0;
+    rst_n = !reset_now;
+    shift_slots();
     if (reset_now) return;
 
     // First cycle after reset: a write, a zero fill and a DRAM read at once
@@ -991,15 +999,15 @@ module tb_epm_datapath;
               is_write: 1'b0,
               index: '0
           };
-          slots_prev = '0;
+          shift_slots();
           slots_prev[0] = row_cmd.cmd;
           cyc = posedges;
           repeat (4) begin
             @(negedge clk);
             cyc = posedges;
             check_outputs();
-            row_cmd    = '0;
-            slots_prev = '0;
+            row_cmd = '0;
+            shift_slots();
           end
         end
       end
@@ -1044,6 +1052,7 @@ module tb_epm_datapath;
     local_rd    = '0;
     line_ready  = 1'b0;
     slots_prev  = '0;
+    slots_due   = '0;
     refresh_cfg = '0;
     program_timing(PHASE_LIST[0].rd_lat, PHASE_LIST[0].wr_lat);
     for (int rank = 0; rank < RANKS; rank++) begin

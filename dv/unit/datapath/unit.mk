@@ -12,8 +12,6 @@ UNIT_TESTS += datapath
 datapath_TOP   := tb_epm_datapath
 datapath_SRCS  := $(DATAPATH_RTL) dv/ddr5/epm_ddr5_ref_cfg.sv dv/ddr5/epm_ddr5_model.sv \
                  $(TB_UTIL) dv/unit/datapath/epm_secded_ref_pkg.sv dv/unit/datapath/tb_epm_datapath.sv
-# Known failure: the testbench expects the PHY slots one cycle after the scheduler's command, and the PHY interface now registers the command first
-datapath_XFAIL := 1
 
 UNIT_TESTS += scrub
 scrub_TOP   := tb_epm_scrub
