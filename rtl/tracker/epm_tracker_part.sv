@@ -5,7 +5,8 @@
 module epm_tracker_part
   import epm_pkg::*;
 #(
-    parameter int NLANES = 4
+    parameter int NLANES  = 4,
+    parameter int ENTRIES = PART_ENTRIES
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -59,7 +60,6 @@ module epm_tracker_part
     output logic [NLANES-1:0] o_lane_old
 );
 
-  localparam int ENTRIES = PART_ENTRIES;
   localparam int PIN_W = ENTRY_W + 1;
   localparam int LANE_INDEX_W = $clog2(NLANES);
 
