@@ -82,3 +82,11 @@ sched_page_recovery_TOP   := tb_epm_sched
 sched_page_recovery_SRCS  := $(sched_SRCS)
 sched_page_recovery_FLAGS := $(sched_FLAGS)
 sched_page_recovery_ARGS  := +page_recovery
+
+# Aged flag of the read queue's column pick beside an aged miss
+UNIT_TESTS += sched_queue_aged
+sched_queue_aged_TOP  := tb_epm_sched_queue_aged
+sched_queue_aged_SRCS := rtl/pkg/epm_pkg.sv rtl/common/epm_age_matrix.sv rtl/sched/epm_sched_pkg.sv \
+                         rtl/sched/epm_sched_queue.sv $(TB_UTIL) dv/unit/sched/tb_epm_sched_queue_aged.sv
+# The batch limits of the package belong to the bus direction, which is not built here
+sched_queue_aged_FLAGS := -Wno-UNUSEDPARAM
