@@ -28,9 +28,9 @@ module fv_epm_sched_bound
 
   // Small timings in DRAM clocks. One term T_AGE + T_DIR is 58 core cycles.
   // Both age caps are 0, so every request is aged from the cycle it enters.
-  // The check runs to depth 64, which covers the bound of a request that
-  // enters in the first five cycles after reset with A at 0. Bounds with A
-  // above 0 end past the depth and are not reached.
+  // The check runs to depth 60, which covers the bound of a request that
+  // enters in the first cycle after reset with A at 0. Later requests and
+  // bounds with A above 0 end past the depth and are not reached.
   epm_timing_t    timing;
   epm_sched_cfg_t cfg;
 

@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 64
+depth 60
 timeout 1800
 
 [engines]
