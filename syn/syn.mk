@@ -79,7 +79,7 @@ $(GATE_NETLIST): $(GATE_RTL) syn/gate/macro_stubs.sv syn/gate/synth.ys
 	$(YOSYS) -q -l $(GATE_DIR)/synth.log -s syn/gate/synth.ys > /dev/null; status=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \
 	if [ $$status -ne 0 ]; then rm -f $@; echo "gate: synthesis failed after $${seconds}s, see $(GATE_DIR)/synth.log"; exit 1; fi; \
-	echo "gate: netlist $@ ($${seconds}s), $$(awk '/Number of cells/ {print $$NF; exit}' $(GATE_DIR)/stat.txt) cells"
+	echo "gate: netlist $@ ($${seconds}s), $$(awk '$$2 == "cells" {print $$1; exit}' $(GATE_DIR)/stat.txt) cells"
 
 # One build per design, each with the same testbench and flags
 define gate_build_rule

@@ -9,13 +9,22 @@ read_slang -D SYNTHESIS -D EPM_RAM_MACROS -f rtl/epm_direct.f syn/gate/macro_stu
   --top epm_direct_top --empty-blackboxes
 hierarchy -check -top epm_direct_top
 
-# ---- Coarse and fine mapping ----
-# ABC is left out, as in the layout flow's synthesis settings. Resource
-# sharing is skipped to bound the run time, and it only merges operators to
-# save area.
-synth -top epm_direct_top -noabc -noshare
+# ---- Coarse ----
+# The stock synth script was stopped after 40 minutes on the flat top, still
+# in the full optimization of its fine stage. Only the linear passes run
+# here, and ABC is left out as in the layout flow. The netlist keeps
+# redundant gates, which change no behaviour. Read ports are not merged with
+# flops, a pass that took over ten minutes on the switched QoS pool.
+proc
+opt_expr
+opt_clean
+memory -nomap -nordff
+opt_clean
 
-# ---- Netlist ----
+# ---- Gates ----
+memory_map
+techmap
+opt_expr
 opt_clean -purge
 tee -o build/gate/stat.txt stat
 write_verilog -noattr build/gate/epm_direct_top.v
