@@ -69,7 +69,7 @@ GATE_RTL      := $(shell cat rtl/epm_direct.f)
 GATE_TEST     ?= +test=random +requests=400 +verilator+seed+1101 $(TOP_RUN)
 GATE_LIMIT    ?= 14400
 
-.PHONY: gate-netlist gate-sim gate-reset
+.PHONY: gate-netlist gate-sim gate-control gate-reset
 
 gate-netlist: $(GATE_NETLIST)
 
@@ -94,12 +94,16 @@ endef
 $(eval $(call gate_build_rule,netlist,$(GATE_PKGS) $(GATE_NETLIST) $(GATE_MACROS)))
 $(eval $(call gate_build_rule,rtl,$(GATE_RTL)))
 
-# The RTL control runs first, and a netlist run counts only beside its pass
+# The RTL control runs first, and a netlist run counts only beside its pass.
+# gate-control runs the control alone.
+gate_run = RESULTS=$(GATE_DIR)/results dv/run_test.sh gate_$(1) "" $(GATE_LIMIT) \
+             $(GATE_DIR)/$(1).build.log "$(GATE_DIR)/$(1)/Vtb_direct $(GATE_TEST)"
+
+gate-control: $(GATE_DIR)/rtl/Vtb_direct
+	@$(call gate_run,rtl); grep -q '^PASS' $(GATE_DIR)/results/gate_rtl.result
+
 gate-sim: $(GATE_DIR)/rtl/Vtb_direct $(GATE_DIR)/netlist/Vtb_direct
-	@for design in rtl netlist; do \
-	  RESULTS=$(GATE_DIR)/results dv/run_test.sh gate_$$design "" $(GATE_LIMIT) \
-	    $(GATE_DIR)/$$design.build.log "$(GATE_DIR)/$$design/Vtb_direct $(GATE_TEST)"; \
-	done; \
+	@$(call gate_run,rtl); $(call gate_run,netlist); \
 	grep -q '^PASS' $(GATE_DIR)/results/gate_rtl.result && \
 	grep -q '^PASS' $(GATE_DIR)/results/gate_netlist.result
 
