@@ -51,8 +51,8 @@ $(addprefix pnr/,$(PNR_DESIGNS)): pnr/%:
 	  echo "pnr: $* stopped, see build/syn/pnr_$(subst /,_,$*).log"
 
 # ---- Gate-level check ----
-# Outside CI. The direct build is synthesized at full size to Yosys's
-# generic cells, since its sizes are package constants. The same testbench,
+# Outside CI. The direct build is synthesized to Yosys's generic cells at
+# full size, since its sizes are package constants. The same testbench,
 # without binds and with an empty probe, is built around the netlist and
 # around the RTL as its control.
 GATE_DIR      := build/gate
@@ -94,6 +94,9 @@ endef
 $(eval $(call gate_build_rule,netlist,$(GATE_PKGS) $(GATE_NETLIST) $(GATE_MACROS)))
 $(eval $(call gate_build_rule,rtl,$(GATE_RTL)))
 
+# The two builds run one after the other, to bound memory
+$(GATE_DIR)/netlist/Vtb_direct: | $(GATE_DIR)/rtl/Vtb_direct
+
 # The RTL control runs first, and a netlist run counts only beside its pass.
 # gate-control runs the control alone.
 gate_run = RESULTS=$(GATE_DIR)/results dv/run_test.sh gate_$(1) "" $(GATE_LIMIT) \
@@ -111,7 +114,7 @@ gate-sim: $(GATE_DIR)/rtl/Vtb_direct $(GATE_DIR)/netlist/Vtb_direct
 # initial value would hide that, so one fails the check.
 gate-reset: $(GATE_NETLIST)
 	@mkdir -p $(GATE_DIR)/reset
-	@if grep -n 'initial' $(GATE_NETLIST) > $(GATE_DIR)/reset/initial.txt; then \
+	@if grep -nE '^\s*initial\b' $(GATE_NETLIST) > $(GATE_DIR)/reset/initial.txt; then \
 	  echo "FAIL   gate-reset (the netlist sets initial values, see $(GATE_DIR)/reset/initial.txt)"; exit 1; fi
 	@start=$$(date +%s); \
 	iverilog -g2012 -o $(GATE_DIR)/reset/tb.vvp $(GATE_PKGS) $(GATE_NETLIST) $(GATE_MACROS) \
