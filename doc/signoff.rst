@@ -22,7 +22,7 @@ synthesis reads the RTL through ``read_slang`` with ``EPM_RAM_MACROS`` defined,
 as the layout flow does, so every RAM over 4,096 bits is tiled onto the
 register-file macros. The macros are black boxes in the netlist, and their
 simulation models from ``syn/macros`` are compiled beside it. Yosys's stock
-``synth`` script was stopped after 40 minutes on the flat top, still in the full
+``synth`` script was stopped after 36 minutes on the flat top, still in the full
 optimization of its fine stage, so the netlist is made by the linear passes only
 (``proc``, memory mapping, ``techmap`` and constant folding) without ABC. It
 therefore keeps redundant gates, which change no behaviour, and its cell count is
@@ -30,10 +30,9 @@ larger than that of a mapped netlist.
 
 The netlist holds Yosys's internal gates (``$_AND_``, ``$_MUX_``, ``$_DFF_P_``
 and their kin), written as the continuous assignments and clocked blocks that
-``simcells.v`` gives for them. These simulate in both Verilator and Icarus. The
-ASAP7 cell models were not used, because the full netlist is simulated with the
-class-based testbench, which only Verilator runs, and the generic cells keep that
-build small enough for the machine.
+``simcells.v`` gives for them. This form needs no cell library and is read by both
+Verilator and Icarus, which is why the generic cells were chosen. Whether the
+ASAP7 cell models simulate in both was not tried.
 
 The netlist is set out below.
 
@@ -101,13 +100,14 @@ the top.
    ==========================================  ==========================================================
    Run                                         Outcome
    ==========================================  ==========================================================
-   ``make gate-netlist``, stock ``synth``      Stopped by hand after 36 minutes, at the 40-minute limit
-                                               set for the run, in the full optimization of the fine
-                                               stage. Peak 3.3 GB.
+   ``make gate-netlist``, stock ``synth``      Stopped by hand after 36 minutes, four minutes before the
+                                               40-minute limit set for the run, still in the full
+                                               optimization of the fine stage. Peak 3.3 GB.
    ``make gate-netlist``, linear passes        Killed by the kernel when the machine ran out of memory,
                                                after 13 minutes in ``techmap`` at 7.3 GB and still
                                                growing.
-   ``make gate-control``                       CONTROL
+   ``make gate-control``                       Not run. It waited 29 minutes for a build slot on the
+                                               shared machine and was withdrawn unstarted.
    ``make gate-sim``, netlist                  Not run, no netlist
    ``make gate-reset``                         Not run, no netlist
    ==========================================  ==========================================================

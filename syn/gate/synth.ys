@@ -10,7 +10,7 @@ read_slang -D SYNTHESIS -D EPM_RAM_MACROS -f rtl/epm_direct.f syn/gate/macro_stu
 hierarchy -check -top epm_direct_top
 
 # ---- Coarse ----
-# The stock synth script was stopped after 40 minutes on the flat top, still
+# The stock synth script was stopped after 36 minutes on the flat top, still
 # in the full optimization of its fine stage. Only the linear passes run
 # here, and ABC is left out as in the layout flow. The netlist keeps
 # redundant gates, which change no behaviour. Read ports are not merged with
