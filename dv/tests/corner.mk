@@ -112,8 +112,6 @@ direct_corner_sched_age_refresh_ARGS  := +test=sched_age +verilator+seed+3504 $(
 TOP_TESTS += direct_corner_sched_drain
 direct_corner_sched_drain_BUILD := direct
 direct_corner_sched_drain_ARGS  := +test=sched_drain +refresh=0 +verilator+seed+3503 $(TOP_RUN)
-# Known failure: writes stay above WR_HIGH for over 150 cycles with reads queued; the test predates the bus-direction rules and was not rewritten for them
-direct_corner_sched_drain_XFAIL := 1
 
 TOP_TESTS += direct_corner_page_close
 direct_corner_page_close_BUILD := direct
@@ -146,14 +144,10 @@ direct_model_t4_ARGS  := +test=model_t4 +verilator+seed+3704 $(TOP_RUN)
 TOP_TESTS += direct_model_t6
 direct_model_t6_BUILD := direct
 direct_model_t6_ARGS  := +test=model_t6 +verilator+seed+3706 $(TOP_RUN)
-# Known failure: completed writes do not reach the DRAM within 20,000 cycles on an idle block, on the tree with the bus-direction rules and the new address map (not analysed)
-direct_model_t6_XFAIL := 1
 
 TOP_TESTS += direct_model_t7
 direct_model_t7_BUILD := direct
 direct_model_t7_ARGS  := +test=model_t7 +verilator+seed+3707 $(TOP_RUN)
-# Known failure: completed writes do not reach the DRAM within 20,000 cycles, on the tree with the bus-direction rules and the new address map (not analysed)
-direct_model_t7_XFAIL := 1
 
 TOP_TESTS += direct_model_e1
 direct_model_e1_BUILD := direct

@@ -26,6 +26,10 @@ package epm_tests_corner_pkg;
   localparam int QUEUE_ENTRY_CYCLES = 15;
   localparam int PICK_TO_PHY_CYCLES = 2;
 
+  // Region 512 sets device address bit 25, a row bit above both hashes, so
+  // its lines fall in the banks of region 0 in another row
+  localparam int OTHER_ROW_REGION = 512;
+
   // ==========================================================================
   // PHY command record
   // ==========================================================================
@@ -133,6 +137,19 @@ package epm_tests_corner_pkg;
 
     function epm_dram_addr_t own_dram(input int host, input epm_haddr_t addr);
       return dline_dram(own_dline(host, addr));
+    endfunction
+
+    // Stimulus check: two lines in one bank and different rows
+    function void expect_other_row(input int host, input epm_haddr_t line, input epm_haddr_t other);
+      epm_dram_addr_t dram;
+      epm_dram_addr_t other_dram;
+      dram       = own_dram(host, line);
+      other_dram = own_dram(host, other);
+      if (dline_sc(own_dline(host, line)) != dline_sc(own_dline(host, other)) ||
+          !epm_region_banks::same_bank(dram, other_dram) || dram.row == other_dram.row) begin
+        $fatal(1, "%s and %s are not two rows of one bank", dline_text(own_dline(host, line)),
+               dline_text(own_dline(host, other)));
+      end
     endfunction
 
     // ---- Traffic helpers ----
@@ -735,17 +752,18 @@ package epm_tests_corner_pkg;
     local task read_busy_bank();
       epm_host_req old[8];
       epm_host_req read[8];
-      clear_regions(mem(0), '{16});
+      clear_regions(mem(0), '{OTHER_ROW_REGION});
+      expect_other_row(mem(0), bank_line(0, 0, 0, 0), bank_line(OTHER_ROW_REGION, 0, 0, 0));
       for (int index = 0; index < 8; index++) begin
-        old[index] = send(mem(0), OPC_WRITE, CLASS_BW, bank_line(0, 0, 0, 8 * index));
+        old[index] = send(mem(0), OPC_WRITE, CLASS_BW, bank_line(0, 0, 0, 4 * index));
       end
       wait_all();
       for (int index = 0; index < 8; index++) begin
         wait_landed(own_dline(mem(0), old[index].addr), old[index].data);
       end
       for (int index = 0; index < 8; index++) begin
-        // Row 1 of the same bank first, so the read waits for a row change
-        void'(send(mem(0), OPC_READ, CLASS_BW, bank_line(16, 0, 1, index)));
+        // Another row of the same bank first, so the read waits for a row change
+        void'(send(mem(0), OPC_READ, CLASS_BW, bank_line(OTHER_ROW_REGION, 0, 0, index)));
         read[index] = send(mem(0), OPC_READ, CLASS_BW, old[index].addr);
         void'(send(mem(0), OPC_WRITE, CLASS_BW, old[index].addr));
         env.wait_cycles(30);
@@ -760,8 +778,9 @@ package epm_tests_corner_pkg;
       epm_host_req second[4];
       for (int round = 0; round < 4; round++) begin
         if (round >= 2) begin
+          // Filler lines keep clear of the column 5 lines of the rounds
           for (int count = 0; count < int'(RST_WR_HIGH) + 2; count++) begin
-            void'(send(mem(0), OPC_WRITE, CLASS_BW, bank_line(0, 0, count % 4, 32 + count % 32)));
+            void'(send(mem(0), OPC_WRITE, CLASS_BW, bank_line(0, 0, count % 4, 8 + count / 4)));
           end
         end
         void'(send(mem(0), OPC_WRITE, CLASS_BW, bank_line(0, 0, round, 5)));
@@ -1728,6 +1747,9 @@ package epm_tests_corner_pkg;
   // PAGE_MIN equal to PAGE_MAX the timeout never is, so a row-hit stream keeps
   // its page only while the next hit is already queued. The test checks that
   // rule on a deep row-hit stream and on lone reads to alternating rows.
+  // The rows of the test lie far above the regions that the background clear
+  // walks during the run, because a queued zero write to a row would keep it
+  // open as well. No WR to those rows may appear while the test watches.
   class epm_test_page_close extends epm_corner_test;
     localparam int HIT_READS   = 60;
     localparam int HIT_DEPTH   = 16;
@@ -1751,6 +1773,7 @@ package epm_tests_corner_pkg;
       bit             ap[$];
       int             phase[$];
       epm_dram_addr_t dram;
+      logic [16:0]    other_row;
       bit             must_keep;
       bit             may_keep;
       int             kept[2];
@@ -1760,14 +1783,17 @@ package epm_tests_corner_pkg;
       early_write(REG_PAGE, {15'h0, 1'b0, 8'd8, 8'd8});
       use_queues();
       bring_up_early();
-      clear_regions(mem(0), '{0, 16});
-      dram = own_dram(mem(0), bank_line(0, 0, 0, 0));
+      clear_regions(mem(0), '{QUIET_REGION, QUIET_REGION + OTHER_ROW_REGION});
+      expect_other_row(mem(0), bank_line(QUIET_REGION, 0, 0, 0),
+                       bank_line(QUIET_REGION + OTHER_ROW_REGION, 0, 0, 0));
+      dram      = own_dram(mem(0), bank_line(QUIET_REGION, 0, 0, 0));
+      other_row = own_dram(mem(0), bank_line(QUIET_REGION + OTHER_ROW_REGION, 0, 0, 0)).row;
       start_watch();
 
       // Row hits, HIT_DEPTH in flight
       for (int index = 0; index < HIT_READS; index++) begin
         while (outstanding(reads) >= HIT_DEPTH) env.wait_cycles(1);
-        reads.push_back(send(mem(0), OPC_READ, CLASS_BW, bank_line(0, 0, 0, index)));
+        reads.push_back(send(mem(0), OPC_READ, CLASS_BW, bank_line(QUIET_REGION, 0, 0, index)));
         phase.push_back(0);
         env.wait_cycles(1);
       end
@@ -1776,8 +1802,9 @@ package epm_tests_corner_pkg;
 
       // Lone reads to alternating rows of the same bank
       for (int index = 0; index < LONE_READS; index++) begin
-        reads.push_back(send(mem(0), OPC_READ, CLASS_BW, index % 2 ? bank_line(16, 0, 1, index) :
-                                                                     bank_line(0, 0, 0, index)));
+        reads.push_back(send(mem(0), OPC_READ, CLASS_BW,
+                             index % 2 ? bank_line(QUIET_REGION + OTHER_ROW_REGION, 0, 0, index) :
+                                         bank_line(QUIET_REGION, 0, 0, index)));
         phase.push_back(1);
         wait_answer(reads[$]);
         env.wait_cycles(5);
@@ -1808,6 +1835,12 @@ package epm_tests_corner_pkg;
         if (events[event_index].sc == 0 && events[event_index].cmd.cmd == CMD_ACT &&
             at_bank(events[event_index].cmd, dram)) begin
           acts[events[event_index].at < reads[HIT_READS].sent ? 0 : 1]++;
+        end
+        if (events[event_index].sc == 0 && events[event_index].cmd.cmd == CMD_WR &&
+            at_bank(events[event_index].cmd, dram) &&
+            (events[event_index].cmd.row == dram.row || events[event_index].cmd.row == other_row)) begin
+          epm_log::error($sformatf("WR to row 0x%05h under test at %0t, a request the test does not count",
+                                   events[event_index].cmd.row, events[event_index].at));
         end
       end
 
@@ -2231,11 +2264,16 @@ package epm_tests_corner_pkg;
   // group, where no scheduler could drain faster than one write per tCCD_L_WR.
   // MIN_RATE 0 keeps zero writes of the clear out of the queue while the reads
   // run.
+  // Section 12.4 moves the bus by the watermarks alone while no urgent read
+  // or write is queued. Both age caps are set to their largest value, and
+  // every request is checked to have issued before it could become aged, so
+  // the batch rules never apply in this run.
   class epm_test_sched_drain extends epm_corner_test;
     localparam int WRITES       = 64;
     localparam int WRITE_GAP    = 6;
     localparam int DRAIN_CYCLES = 150;
     localparam int SCHED_WRITES = 32;
+    localparam int AGE_CAP      = 4095;
     // Writes sent and not yet queued, at one write per WRITE_GAP cycles
     localparam int ON_THE_WAY   = (QUEUE_ENTRY_CYCLES + WRITE_GAP - 1) / WRITE_GAP;
 
@@ -2260,8 +2298,10 @@ package epm_tests_corner_pkg;
       int             low;
       int             regions[$];
       epm_host_req    writes[$];
+      epm_host_req    reads[$];
       epm_dram_addr_t drams[$];
       realtime        issued[$];
+      realtime        longest_wait;
       realtime        first;
       realtime        above;
       realtime        longest;
@@ -2275,6 +2315,7 @@ package epm_tests_corner_pkg;
       high = 16;
       low  = 4;
       early_write(REG_SCHED0, {18'h0, 6'(low), 2'h0, 6'(high)});
+      early_write(REG_SCHED1, {4'h0, 12'(AGE_CAP), 4'h0, 12'(AGE_CAP)});
       early_write(REG_CLEAR_RATE, 32'h0);
       use_queues();
       bring_up_early();
@@ -2288,10 +2329,11 @@ package epm_tests_corner_pkg;
       // tCCD_L_WR in one bank group.
       env.wait_cycles(SCHED_WRITES * 12 + 100);
 
-      // Row hits on subchannel 0 while a third host writes
+      // Row hits on subchannel 0 while a third host writes. The two readers
+      // own different extents, so they keep to different bank groups.
       for (int count = 0; count < 500; count++) begin
-        void'(send(mem(1), OPC_READ, CLASS_BW, bank_line(0, 0, 0, random.range(0, 63))));
-        void'(send(mem(2), OPC_READ, CLASS_BW, bank_line(1, 0, 0, random.range(0, 63))));
+        reads.push_back(send(mem(1), OPC_READ, CLASS_BW, bank_line(0, 0, 0, random.range(0, 63))));
+        reads.push_back(send(mem(2), OPC_READ, CLASS_BW, bank_line(1, 0, 1, random.range(0, 63))));
       end
       env.wait_cycles(200);
       start_watch();
@@ -2321,6 +2363,23 @@ package epm_tests_corner_pkg;
         end
         if (issued[index] == NEVER) epm_log::error({writes[index].text(), " never reached the PHY"});
       end
+      // No request may have waited long enough to become aged
+      longest_wait = 0.0;
+      foreach (issued[index]) begin
+        if (issued[index] != NEVER && issued[index] - writes[index].sent > longest_wait) begin
+          longest_wait = issued[index] - writes[index].sent;
+        end
+      end
+      foreach (reads[index]) begin
+        if (reads[index].answered - reads[index].sent > longest_wait) begin
+          longest_wait = reads[index].answered - reads[index].sent;
+        end
+      end
+      if (longest_wait >= AGE_CAP * CORE_PERIOD_PS) begin
+        epm_log::error($sformatf("a request waited %.1f cycles, so it may have become aged and the watermark rules alone do not apply",
+                                 longest_wait / CORE_PERIOD_PS));
+      end
+
       first = NEVER;
       foreach (issued[index]) if (issued[index] < first) first = issued[index];
       if (first == NEVER) begin
@@ -2403,6 +2462,7 @@ package epm_tests_corner_pkg;
     // at the refresh's pick, with a margin for the host clock
     localparam int WAITING_CYCLES = QUEUE_ENTRY_CYCLES + PICK_TO_PHY_CYCLES + 4;
     localparam longint NO_CLOCK   = 64'h7FFF_FFFF_FFFF_FFFF;
+    localparam longint ENABLE_MARGIN = 64;
 
     bit          same_bank;
     bit          hot;
@@ -2477,12 +2537,21 @@ package epm_tests_corner_pkg;
       end
     endfunction
 
-    // Deepest owed count that the launches prove, up to the stop clock
+    // Deepest owed count that the launches prove, up to the stop clock. Since
+    // CTRL.ENABLE, at least one credit has been earned per whole window. The
+    // enable reaches the refresh engine a few core cycles after its APB write,
+    // so the span from it is shortened by ENABLE_MARGIN DRAM clocks.
     static function int owed_proven(input longint times[$], input longint stop,
-                                    input longint window);
+                                    input longint window, input longint enabled);
       int deepest;
       int owed;
       deepest = 0;
+      foreach (times[next]) begin
+        owed = int'((times[next] - 1 - enabled - ENABLE_MARGIN) / window) - next;
+        if (owed > deepest) deepest = owed;
+      end
+      owed = int'((stop - enabled - ENABLE_MARGIN) / window) - times.size();
+      if (owed > deepest) deepest = owed;
       foreach (times[first]) begin
         for (int next = first + 1; next <= times.size(); next++) begin
           if (next < times.size()) owed = int'((times[next] - 1 - times[first]) / window) - (next - first - 1);
@@ -2572,9 +2641,15 @@ package epm_tests_corner_pkg;
       env.setup.refresh.t_refi       = REFI_W'(4680);
       env.setup.refresh.postpone_max = 4'(postpone);
       window = longint'(env.setup.refresh.t_refi) / (hot ? 2 : 1);
-      lat_regions = '{0, 1};
-      if (same_bank) lat_banks = '{0};
-      else lat_banks = '{0, 1, 2, 3};
+      // The same-bank run reads two rows of one bank, so that its reads miss
+      // and one of them waits at every moment
+      if (same_bank) begin
+        lat_regions = '{0, OTHER_ROW_REGION};
+        lat_banks   = '{0};
+      end else begin
+        lat_regions = '{0, 1};
+        lat_banks   = '{0, 1, 2, 3};
+      end
 
       // The flag is up long before CTRL.ENABLE, so every window is short
       env.power_on();
@@ -2603,7 +2678,7 @@ package epm_tests_corner_pkg;
       for (int sc = 0; sc < SUBCHANNELS; sc++) begin
         for (int rank = 0; rank < RANKS; rank++) begin
           for (int bank = 0; bank < BANKS_PER_BG; bank++) begin
-            deepest = owed_proven(times[sc][rank][bank], stop, window);
+            deepest = owed_proven(times[sc][rank][bank], stop, window, enabled);
             loaded  = sc == 0 && rank == 0 && (!same_bank || latency_bank(bank));
             if (loaded && deepest > loaded_deepest) loaded_deepest = deepest;
             if (deepest > postpone) begin
