@@ -302,6 +302,15 @@ package epm_tb_pkg;
   endclass
 
   // ==========================================================================
+  // Probe window
+  // ==========================================================================
+
+  // A test holds probe_window high over its measurement. The probe of the
+  // direct testbench then counts its empty column slots over that span only
+  // and prints the table when the window closes, before the test's checks.
+  bit probe_window = 1'b0;
+
+  // ==========================================================================
   // Plusargs
   // ==========================================================================
 

@@ -227,10 +227,11 @@ module epm_tb_probe
 
   // Each core cycle in which a subchannel's data bus carries no burst (no
   // column command in this cycle or the one before) is charged to the first
-  // cause of the list below that holds. The bandwidth tests print the table
-  // at the end of the run, and +slot_table prints it for any test. The rules
-  // read the scheduler and the QoS unit and are approximate: the DRAM
-  // timing causes are told apart by the commands of the last few cycles.
+  // cause of the list below that holds. A test that opens the probe window
+  // gets the table of that window when it closes. Otherwise +slot_table,
+  // or a bandwidth test, prints the table of the whole run at its end. The
+  // rules read the scheduler and the QoS unit and are approximate, and the
+  // DRAM timing causes are told apart by the commands of the last few cycles.
   typedef enum int {
     SLOT_BUSY,
     SLOT_WRITE_MODE,
@@ -274,6 +275,9 @@ module epm_tb_probe
 
   bit          slot_on;
   bit          slot_started;
+  bit          slot_reported;
+  bit          window_open;
+  bit          window_used;
   longint      slot_cycles;
   longint      slot_count   [SUBCHANNELS][SLOT_CAUSES];
   slot_cause_e slot_now     [SUBCHANNELS];
@@ -282,8 +286,11 @@ module epm_tb_probe
     string test;
     slot_on = $test$plusargs("slot_table");
     if ($value$plusargs("test=%s", test) && test.substr(0, 8) == "bandwidth") slot_on = 1'b1;
-    slot_started = 1'b0;
-    slot_cycles  = 0;
+    slot_started  = 1'b0;
+    slot_reported = 1'b0;
+    window_open   = 1'b0;
+    window_used   = 1'b0;
+    slot_cycles   = 0;
     for (int sc = 0; sc < SUBCHANNELS; sc++) begin
       for (int c = 0; c < SLOT_CAUSES; c++) slot_count[sc][c] = 0;
     end
@@ -368,9 +375,41 @@ module epm_tb_probe
     end
   end
 
-  // Counting starts with the first column command of the run
+  function automatic void slot_report();
+    if (slot_cycles == 0) begin
+      $display("slot table: no core cycle counted");
+      return;
+    end
+    $display("slot table: share of %0d core cycles per subchannel, by the first cause that holds",
+             slot_cycles);
+    $display("slot table: %-42s %8s %8s %8s %8s", "cause", "sc0", "sc1", "sc2", "sc3");
+    for (int c = 0; c < SLOT_CAUSES; c++) begin
+      $display("slot table: %-42s %7.2f%% %7.2f%% %7.2f%% %7.2f%%", SLOT_NAMES[c],
+               100.0 * real'(slot_count[0][c]) / real'(slot_cycles),
+               100.0 * real'(slot_count[1][c]) / real'(slot_cycles),
+               100.0 * real'(slot_count[2][c]) / real'(slot_cycles),
+               100.0 * real'(slot_count[3][c]) / real'(slot_cycles));
+    end
+  endfunction
+
+  // Window of the test, else from the first column command of the run
   always @(negedge i_clk) begin
-    if (slot_on && tb_direct.ctl.core_rst_n && tb_direct.u_dut.u_core.o_enable) begin
+    if (epm_tb_pkg::probe_window && !window_open) begin
+      window_used  = 1'b1;
+      slot_started = 1'b1;
+      slot_cycles  = 0;
+      for (int sc = 0; sc < SUBCHANNELS; sc++) begin
+        for (int c = 0; c < SLOT_CAUSES; c++) slot_count[sc][c] = 0;
+      end
+    end
+    if (!epm_tb_pkg::probe_window && window_open) begin
+      slot_report();
+      slot_reported = 1'b1;
+    end
+    window_open = epm_tb_pkg::probe_window;
+
+    if ((window_open || (slot_on && !window_used)) && tb_direct.ctl.core_rst_n &&
+        tb_direct.u_dut.u_core.o_enable) begin
       for (int sc = 0; sc < SUBCHANNELS; sc++) begin
         if (tb_direct.u_dut.u_core.col_cmd[sc].valid) slot_started = 1'b1;
       end
@@ -382,18 +421,7 @@ module epm_tb_probe
   end
 
   final begin
-    if (slot_on && slot_cycles != 0) begin
-      $display("slot table: share of %0d core cycles per subchannel, by the first cause that holds",
-               slot_cycles);
-      $display("slot table: %-42s %8s %8s %8s %8s", "cause", "sc0", "sc1", "sc2", "sc3");
-      for (int c = 0; c < SLOT_CAUSES; c++) begin
-        $display("slot table: %-42s %7.2f%% %7.2f%% %7.2f%% %7.2f%%", SLOT_NAMES[c],
-                 100.0 * real'(slot_count[0][c]) / real'(slot_cycles),
-                 100.0 * real'(slot_count[1][c]) / real'(slot_cycles),
-                 100.0 * real'(slot_count[2][c]) / real'(slot_cycles),
-                 100.0 * real'(slot_count[3][c]) / real'(slot_cycles));
-      end
-    end
+    if (slot_on && !slot_reported) slot_report();
   end
 
 endmodule
