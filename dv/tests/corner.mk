@@ -190,8 +190,6 @@ direct_corner_refresh_postpone_hot_ARGS  := +test=refresh_postpone_hot +verilato
 TOP_TESTS += direct_corner_refresh_steer
 direct_corner_refresh_steer_BUILD := direct
 direct_corner_refresh_steer_ARGS  := +test=refresh_steer +verilator+seed+3406 $(TOP_RUN)
-# Known failure: the latency-class load postpones refresh by at most 2 windows, so the owed limit is not reached (not analysed)
-direct_corner_refresh_steer_XFAIL := 1
 
 # ---- Aged row hits against an aged row miss ----
 TOP_TESTS += direct_corner_sched_age_hits
