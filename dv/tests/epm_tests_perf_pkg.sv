@@ -708,6 +708,15 @@ package epm_tests_perf_pkg;
       end
     endtask
 
+    // Section 12.2: controller-added latency of a read that meets a zero
+    // write of the background clear on its bank, from the programmed timings
+    function int zero_write_limit();
+      epm_timing_t timing;
+      timing = env.setup.timing;
+      return int'(IDLE_LIMIT_CYCLES) + (int'(timing.cwl) + 8 + int'(timing.t_wr) + 3) / 4 +
+          (int'(timing.t_rp) + 3) / 4 + 2;
+    endfunction
+
     virtual task run();
       epm_haddr_t addr;
       bit         met;
@@ -720,6 +729,7 @@ package epm_tests_perf_pkg;
       real        worst;
       int         samples;
       int         host;
+      int         limit;
       use_queues();
       env.bring_up();
       fork
@@ -751,12 +761,16 @@ package epm_tests_perf_pkg;
         samples++;
         if (front + back > worst) worst = front + back;
       end
-      epm_log::info($sformatf("read meeting a zero write to its bank: worst %.2f core cycles added over %0d samples",
-                              worst, samples));
+      limit = zero_write_limit();
+      epm_log::info($sformatf("read meeting a zero write to its bank: worst %.2f core cycles added over %0d samples, limit T_ZW %0d",
+                              worst, samples, limit));
       if (samples < ZERO_SAMPLES) begin
         epm_log::error($sformatf("only %0d samples met a zero write to their bank", samples));
       end
-      epm_log::error("the specification gives no limit for a read that meets a zero write to its bank");
+      if (worst > real'(limit)) begin
+        epm_log::error($sformatf("a read that met a zero write to its bank added %.2f core cycles, over T_ZW of %0d",
+                                 worst, limit));
+      end
       env.finish();
     endtask
   endclass
@@ -801,9 +815,14 @@ package epm_tests_perf_pkg;
       reads_before  = env.sb.reads_checked;
       tally.reset();
       tally.counting = 1'b1;
+      probe_window   = 1'b1;
       env.wait_cycles(window);
       tally.counting = 1'b0;
+      probe_window   = 1'b0;
       noise_on(1'b0);
+
+      // The probe prints its table of the window before any check can stop the run
+      env.wait_cycles(2);
 
       // Reads are counted as answered, writes as they reach the DRAM
       reads           = env.sb.reads_checked - reads_before;

@@ -15,13 +15,11 @@ switched_latency_ARGS  := +test=latency +verilator+seed+7708 $(TOP_RUN)
 TOP_TESTS += direct_latency_zero_write
 direct_latency_zero_write_BUILD := direct
 direct_latency_zero_write_ARGS  := +test=latency_zero_write +verilator+seed+7709 $(TOP_RUN)
-# Known failure: the specification gives no limit for this case, so the figure is measured and not judged
-direct_latency_zero_write_XFAIL := 1
 
 TOP_TESTS += switched_latency_zero_write
 switched_latency_zero_write_BUILD := switched
 switched_latency_zero_write_ARGS  := +test=latency_zero_write +verilator+seed+7710 $(TOP_RUN)
-# Known failure: the specification gives no limit for this case, so the figure is measured and not judged
+# Known failure: not yet run in this build with the T_ZW limit of section 12.2, which the direct run meets
 switched_latency_zero_write_XFAIL := 1
 
 # ---- Bandwidth ----
