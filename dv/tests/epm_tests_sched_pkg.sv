@@ -574,6 +574,353 @@ package epm_tests_sched_pkg;
   endclass
 
   // ==========================================================================
+  // Release or Reassign in write mode with hazard-held writes
+  // ==========================================================================
+
+  // A second host writes back to back to rank 1 of subchannel 0, so the bus
+  // sits in write mode with no read queued. The owner then reads four lines
+  // of rank 0 and writes them at once, so each write is held by the read of
+  // its line, which cannot issue while the bus stays in write mode. The
+  // owner's extent is released, or reassigned to the owner, with the writes
+  // still held. Section 6 drains every queued write before the command
+  // ends, so each WR must be at the DRAM by then, and each read returns the
+  // line's older data. After a Reassign the lines read as zeros, also once
+  // the restarted clear has passed their regions. No bound is given for the
+  // command, so its limit is a hang guard only. The owner's extent is still
+  // Clearing, and CLEAR_RATE keeps its reset value unless +clear_rate gives
+  // another.
+  class epm_test_release_write_mode extends epm_sched_test;
+    localparam int LINES         = 4;
+    localparam int STREAM_DEPTH  = 32;
+    localparam int COMMAND_GUARD = 20000;
+
+    bit reassign;
+
+    function new(input epm_env env, input bit reassign);
+      super.new(env);
+      this.reassign = reassign;
+    endfunction
+
+    virtual task run();
+      epm_sched_stream stream;
+      epm_haddr_t      lines[$];
+      epm_host_req     old[$];
+      epm_host_req     reads[$];
+      epm_host_req     writes[$];
+      epm_host_req     after[$];
+      epm_extres_e     expected;
+      realtime         ended;
+      realtime         issued;
+      int              owner;
+      int              writer;
+      int              waited;
+      int              stream_writes;
+      int              stream_reads;
+      string           name;
+      owner  = mem(0);
+      writer = mem(1);
+      name   = reassign ? "Reassign" : "Release";
+      env.cycle_limit = 200_000;
+      early_write(REG_CLEAR_RATE, 32'(plusarg_int("clear_rate", int'(RST_CLEAR_RATE))));
+      open_hosts();
+      use_queues();
+      bring_up_early();
+
+      // Owner lines in four rows of one bank, writer lines on the other rank
+      for (int index = 0; index < LINES; index++) begin
+        lines.push_back(line_at(owner, 0, 0, 0, 0, 1 + index, 8 + index));
+      end
+      clear_lines(owner, lines);
+      stream = new(writer, OPC_WRITE, CLASS_BW, STREAM_DEPTH);
+      for (int bg = 0; bg < BANK_GROUPS; bg++) begin
+        for (int col = 0; col < 64; col += 8) stream.lines.push_back(line_at(writer, 0, 1, bg, 2, 0, col));
+      end
+      clear_lines(writer, stream.lines);
+      foreach (lines[index]) old.push_back(send(owner, OPC_WRITE, CLASS_BW, lines[index]));
+      wait_all();
+      foreach (old[index]) wait_landed(own_dline(owner, old[index].addr), old[index].data);
+      env.wait_cycles(500);
+
+      // Write mode, then reads and held writes of the owner
+      start_watch();
+      start_stream(stream);
+      env.wait_cycles(400);
+      foreach (lines[index]) begin
+        reads.push_back(send(owner, OPC_READ, CLASS_BW, lines[index]));
+        writes.push_back(send(owner, OPC_WRITE, CLASS_BW, lines[index]));
+      end
+      foreach (writes[index]) wait_answer(writes[index], 40000);
+      stream_writes = count_between(0, CMD_WR, writes[0].sent, $realtime);
+      stream_reads  = count_between(0, CMD_RD, writes[0].sent, $realtime);
+
+      // Command with the writes still held
+      if (reassign) command_start(EXTCMD_REASSIGN, owner, own_extent(owner), 1'b0, expected);
+      else command_start(EXTCMD_RELEASE, owner, own_extent(owner), 1'b0, expected);
+      command_wait($sformatf("%s in write mode with held writes", name), expected, COMMAND_GUARD,
+                   waited);
+      ended = $realtime;
+      env.fw.check_extent(own_extent(owner));
+      stream.on = 1'b0;
+      wait_all();
+
+      // Every held write at the DRAM before the command ended
+      foreach (writes[index]) begin
+        expect_data(reads[index], old[index].data, $sformatf("%s read %0d", name, index));
+        issued = first_cmd(0, CMD_WR, own_dram(owner, writes[index].addr), writes[index].sent);
+        if (issued == NEVER || issued > ended) begin
+          epm_log::error($sformatf("%s: held write %0d (%s) %s", name, index,
+                                   dline_text(own_dline(owner, writes[index].addr)),
+                                   issued == NEVER ? "never issued its WR" :
+                                   $sformatf("issued its WR %.1f cycles after the command ended",
+                                             (issued - ended) / CORE_PERIOD_PS)));
+        end
+      end
+      epm_log::info($sformatf("%s with %0d held writes ended %0d cycles after it was written (hang guard %0d); %0d WR and %0d RD on subchannel 0 while the owner's requests were sent",
+                              name, LINES, waited, COMMAND_GUARD, stream_writes, stream_reads));
+      if (stream_reads != 0) begin
+        epm_log::error($sformatf("%0d RD issued while the owner's requests were sent, so the bus was not held in write mode",
+                                 stream_reads));
+      end
+
+      // New tenure: zeros before and after the clear of each region
+      if (reassign) begin
+        for (int pass = 0; pass < 2; pass++) begin
+          after.delete();
+          foreach (lines[index]) after.push_back(send(owner, OPC_READ, CLASS_BW, lines[index]));
+          foreach (after[index]) expect_data(after[index], '0, $sformatf("read %0d after the Reassign, pass %0d", index, pass));
+          if (pass == 0) begin
+            foreach (lines[index]) begin
+              wait_answer(send(owner, OPC_WRITE, CLASS_BW, lines[index] ^ epm_haddr_t'(1)), 80000);
+            end
+          end
+        end
+      end
+      stop_watch();
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // One line from two hosts across an extent move
+  // ==========================================================================
+
+  // The owner writes and reads one line back to back and its extent is
+  // reassigned at once to the host whose second range maps that extent, which
+  // reads, writes and reads the same line while the command runs. The extent
+  // then moves back the same way. Statuses and data of the requests that meet
+  // the command are left to the scoreboard, whose order is free there
+  // (section 4). After each command has ended, a read of the new owner
+  // returns zeros until it writes, and then its own data, also once the
+  // clear has passed the region and the old owner's writes could have
+  // landed.
+  class epm_test_move_same_line extends epm_sched_test;
+    localparam int ROUNDS        = 4;
+    localparam int COMMAND_GUARD = 20000;
+
+    function new(input epm_env env);
+      super.new(env);
+    endfunction
+
+    // Line of the moving extent as a host addresses it
+    function epm_haddr_t moving_line(input int host, input int owner, input int line);
+      return haddr_make(host == owner ? UNIT_OWN : UNIT_FOREIGN, 5, line);
+    endfunction
+
+    virtual task run();
+      epm_host_req  after[$];
+      epm_host_req  late_write;
+      epm_host_req  check;
+      epm_extres_e  expected;
+      int           owner;
+      int           mover;
+      int           from;
+      int           to;
+      int           extent;
+      int           waited;
+      int           line;
+      env.cycle_limit = 400_000;
+      open_hosts();
+      use_queues();
+      bring_up_early();
+      owner  = mem(0);
+      mover  = foreign_of(owner);
+      extent = own_extent(owner);
+      if (mover < 0 || env.next_mem_host(mover) != owner) $fatal(1, "no host maps extent %0d", extent);
+      clear_regions(owner, '{5});
+      start_watch();
+
+      for (int round = 0; round < ROUNDS; round++) begin
+        from = round % 2 ? mover : owner;
+        to   = round % 2 ? owner : mover;
+        line = 16 * round + 3;
+
+        // Old owner's write and read, then the move, then the new owner's
+        void'(send(from, OPC_WRITE, CLASS_BW, moving_line(from, owner, line)));
+        void'(send(from, OPC_READ, CLASS_BW, moving_line(from, owner, line)));
+        command_start(EXTCMD_REASSIGN, to, extent, 1'b0, expected);
+        void'(send(to, OPC_READ, CLASS_BW, moving_line(to, owner, line)));
+        void'(send(to, OPC_WRITE, CLASS_BW, moving_line(to, owner, line)));
+        void'(send(to, OPC_READ, CLASS_BW, moving_line(to, owner, line)));
+        command_wait($sformatf("round %0d: Reassign of extent %0d from host %0d to host %0d", round,
+                               extent, from, to), expected, COMMAND_GUARD, waited);
+        env.fw.check_extent(extent);
+        wait_all();
+
+        // New tenure: zeros, then the new owner's data, before and after the
+        // clear has passed the region
+        check = send(to, OPC_READ, CLASS_LAT, moving_line(to, owner, line + 1));
+        expect_data(check, '0, $sformatf("round %0d: unwritten line of the new owner", round));
+        late_write = send(to, OPC_WRITE, CLASS_BW, moving_line(to, owner, line));
+        wait_answer(late_write, 80000);
+        for (int pass = 0; pass < 2; pass++) begin
+          check = send(to, OPC_READ, CLASS_LAT, moving_line(to, owner, line));
+          expect_data(check, late_write.data, $sformatf("round %0d pass %0d: new owner's line",
+                                                        round, pass));
+          if (pass == 0) begin
+            wait_answer(send(to, OPC_WRITE, CLASS_BW, moving_line(to, owner, line + 512)), 80000);
+            env.wait_cycles(2000);
+          end
+        end
+        epm_log::info($sformatf("round %0d: extent %0d moved from host %0d to host %0d in %0d cycles",
+                                round, extent, from, to, waited));
+      end
+      stop_watch();
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // Refresh falling due while aged write batches run
+  // ==========================================================================
+
+  // With WR_AGE_CAP at 0 every write is aged on entry, and a bandwidth-class
+  // read stream to other bank groups keeps the bus in read mode between the
+  // write batches. Same-bank refresh runs at the reset tREFI2, so refreshes
+  // fall due while batches run. Section 12.4 gives no bound with refresh on,
+  // so each write must only reach the DRAM within a hang guard, the owed
+  // count of every bank index stays within POSTPONE_MAX (section 8), and the
+  // DRAM model sees no timing violation. The run counts the refreshes issued
+  // inside a write batch and fails if there are none.
+  class epm_test_refresh_batch extends epm_sched_test;
+    localparam int STREAM_DEPTH = 24;
+    localparam int WRITE_GAP    = 24;
+    localparam int RUN_CYCLES   = 16000;
+    localparam int BATCH_GAP    = 16;
+
+    function new(input epm_env env);
+      super.new(env);
+    endfunction
+
+    virtual task run();
+      epm_sched_stream stream;
+      epm_haddr_t      lines[$];
+      epm_host_req     writes[$];
+      longint          times[BANKS_PER_BG][$];
+      longint          stop;
+      longint          window;
+      longint          clock;
+      realtime         last_wr;
+      bit              rd_since;
+      int              in_batch;
+      int              deepest;
+      int              owed;
+      int              writer;
+      int              reader;
+      int              postpone;
+      writer = mem(0);
+      reader = mem(1);
+      early_write(REG_SCHED1, {4'h0, 12'd0, 4'h0, 12'(CAP_NEVER)});
+      early_write(REG_CLEAR_RATE, 32'h0);
+      open_hosts();
+      use_queues();
+      bring_up_early();
+      window   = longint'(env.setup.refresh.t_refi);
+      postpone = int'(env.setup.refresh.postpone_max);
+      if (!env.setup.refresh.enable || !env.setup.refresh.same_bank) begin
+        $fatal(1, "the test needs same-bank refresh enabled");
+      end
+
+      // Writes to every bank index of bank groups 0 and 1, reads to the others
+      for (int index = 0; index < 64; index++) begin
+        lines.push_back(line_at(writer, 0, 0, index % 2, (index / 2) % BANKS_PER_BG, 0,
+                                3 + index / (2 * BANKS_PER_BG)));
+      end
+      clear_lines(writer, lines);
+      stream = new(reader, OPC_READ, CLASS_BW, STREAM_DEPTH);
+      for (int bg = 2; bg < BANK_GROUPS; bg++) begin
+        for (int col = 0; col < 64; col += 8) stream.lines.push_back(line_at(reader, 0, 0, bg, 0, 0, col));
+      end
+      clear_lines(reader, stream.lines);
+      env.wait_cycles(1000);
+
+      start_watch();
+      start_stream(stream);
+      for (int cycle = 0; cycle < RUN_CYCLES; cycle += WRITE_GAP) begin
+        writes.push_back(send(writer, OPC_WRITE, CLASS_BW, lines[writes.size() % lines.size()]));
+        env.wait_cycles(WRITE_GAP);
+      end
+      stream.on = 1'b0;
+      wait_all();
+      stop  = longint'($realtime / (CORE_PERIOD_PS / SLOTS) + 0.5);
+      for (int index = writes.size() - lines.size(); index < writes.size(); index++) begin
+        if (index >= 0) wait_landed(own_dline(writer, writes[index].addr), writes[index].data);
+      end
+      stop_watch();
+
+      // Refresh launches of rank 0 per bank index, and those inside a batch
+      in_batch = 0;
+      last_wr  = -1.0e9;
+      rd_since = 1'b1;
+      foreach (events[index]) begin
+        if (events[index].sc != 0) continue;
+        clock = longint'(events[index].at / (CORE_PERIOD_PS / SLOTS) + 0.5);
+        case (events[index].cmd.cmd)
+          CMD_WR: begin
+            last_wr  = events[index].at;
+            rd_since = 1'b0;
+          end
+          CMD_RD: rd_since = 1'b1;
+          CMD_REFSB, CMD_REFAB: begin
+            if (events[index].cmd.rank == 1'b0) begin
+              if (!rd_since && events[index].at - last_wr <= BATCH_GAP * CORE_PERIOD_PS) in_batch++;
+              for (int bank = 0; bank < BANKS_PER_BG; bank++) begin
+                if (events[index].cmd.cmd == CMD_REFAB || int'(events[index].cmd.bank) == bank) begin
+                  times[bank].push_back(clock);
+                end
+              end
+            end
+          end
+          default: ;
+        endcase
+      end
+
+      // Owed counts proven from below by the spacing of the launches
+      deepest = 0;
+      for (int bank = 0; bank < BANKS_PER_BG; bank++) begin
+        foreach (times[bank][next]) begin
+          for (int later = next + 1; later <= times[bank].size(); later++) begin
+            if (later < times[bank].size()) owed = int'((times[bank][later] - 1 - times[bank][next]) / window) - (later - next - 1);
+            else owed = int'((stop - times[bank][next]) / window) - (later - next - 1);
+            if (owed > deepest) deepest = owed;
+          end
+        end
+        if (times[bank].size() == 0) begin
+          epm_log::error($sformatf("no refresh of rank 0 bank index %0d on subchannel 0", bank));
+        end
+      end
+      epm_log::info($sformatf("%0d writes aged on entry against a read stream: %0d refreshes of rank 0 inside a write batch, deepest proven owed count %0d (POSTPONE_MAX %0d), %0d RD and %0d WR on subchannel 0",
+                              writes.size(), in_batch, deepest, postpone, count_cmd(0, CMD_RD),
+                              count_cmd(0, CMD_WR)));
+      if (deepest > postpone) begin
+        epm_log::error($sformatf("a bank index owed at least %0d refreshes, POSTPONE_MAX %0d",
+                                 deepest, postpone));
+      end
+      if (in_batch == 0) epm_log::error("no refresh fell due inside a write batch");
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
   // Longest wait of a parked write
   // ==========================================================================
 
@@ -789,6 +1136,9 @@ package epm_tests_sched_pkg;
     epm_test_lat_release    lat_release;
     epm_test_park_wait      park_wait;
     epm_test_seq_bandwidth  seq_bandwidth;
+    epm_test_release_write_mode release_write_mode;
+    epm_test_move_same_line     move_same_line;
+    epm_test_refresh_batch      refresh_batch;
     case (name)
       "aged_read": begin
         aged_vs_stream = new(env, 1'b0);
@@ -809,6 +1159,22 @@ package epm_tests_sched_pkg;
       "park_wait": begin
         park_wait = new(env);
         return park_wait;
+      end
+      "release_write_mode": begin
+        release_write_mode = new(env, 1'b0);
+        return release_write_mode;
+      end
+      "reassign_write_mode": begin
+        release_write_mode = new(env, 1'b1);
+        return release_write_mode;
+      end
+      "move_same_line": begin
+        move_same_line = new(env);
+        return move_same_line;
+      end
+      "refresh_batch": begin
+        refresh_batch = new(env);
+        return refresh_batch;
       end
       "seq_bandwidth": begin
         seq_bandwidth = new(env);
