@@ -1783,17 +1783,19 @@ package epm_tests_corner_pkg;
       early_write(REG_PAGE, {15'h0, 1'b0, 8'd8, 8'd8});
       use_queues();
       bring_up_early();
-      clear_regions(mem(0), '{QUIET_REGION, QUIET_REGION + OTHER_ROW_REGION});
+      clear_regions(mem(0), '{QUIET_REGION, QUIET_REGION + 1, QUIET_REGION + OTHER_ROW_REGION});
       expect_other_row(mem(0), bank_line(QUIET_REGION, 0, 0, 0),
                        bank_line(QUIET_REGION + OTHER_ROW_REGION, 0, 0, 0));
       dram      = own_dram(mem(0), bank_line(QUIET_REGION, 0, 0, 0));
       other_row = own_dram(mem(0), bank_line(QUIET_REGION + OTHER_ROW_REGION, 0, 0, 0)).row;
       start_watch();
 
-      // Row hits, HIT_DEPTH in flight
+      // Row hits to distinct lines, HIT_DEPTH in flight. A region holds 32
+      // lines of the bank, and the next region adds the other half of the row.
       for (int index = 0; index < HIT_READS; index++) begin
         while (outstanding(reads) >= HIT_DEPTH) env.wait_cycles(1);
-        reads.push_back(send(mem(0), OPC_READ, CLASS_BW, bank_line(QUIET_REGION, 0, 0, index)));
+        reads.push_back(send(mem(0), OPC_READ, CLASS_BW,
+                             bank_line(QUIET_REGION + index / 32, 0, 0, index % 32)));
         phase.push_back(0);
         env.wait_cycles(1);
       end
@@ -1867,7 +1869,7 @@ package epm_tests_corner_pkg;
                                    must_keep ? "queued" : "not yet sent"));
         end
       end
-      epm_log::info($sformatf("row-hit stream: %0d RD kept the row open, %0d closed it, %0d ACT; lone reads to alternating rows: %0d kept, %0d closed, %0d ACT; %0d RD against the auto-precharge rule",
+      epm_log::info($sformatf("row-hit stream of distinct lines: %0d RD kept the row open, %0d closed it, %0d ACT; lone reads to alternating rows: %0d kept, %0d closed, %0d ACT; %0d RD against the auto-precharge rule",
                               kept[0], closed[0], acts[0], kept[1], closed[1], acts[1], wrong));
       if (kept[0] == 0 || closed[1] == 0) begin
         epm_log::error("the streams did not reach both sides of the auto-precharge rule");
