@@ -209,7 +209,11 @@ coverage:
 	echo "coverage: report ($$(( $$(date +%s) - start ))s)"; exit $$status
 
 # ---- Formal ----
-FORMAL_PROOFS := $(notdir $(patsubst %/,%,$(dir $(wildcard formal/*/*.sby))))
+# The scheduler's issue-bound check needs about 25 minutes to reach depth 60,
+# the first depth at which any bound is due, so it runs alone through
+# make formal-sched_bound and is not part of make formal.
+FORMAL_ALONE  := sched_bound
+FORMAL_PROOFS := $(filter-out $(FORMAL_ALONE),$(notdir $(patsubst %/,%,$(dir $(wildcard formal/*/*.sby)))))
 
 # A proof with tasks runs each of them, and fails if any fails. Every task
 # has a wall-clock limit in its .sby file, and a task that ends UNKNOWN,
