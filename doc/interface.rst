@@ -1163,6 +1163,20 @@ every subchannel saturated by host reads the clear therefore advances by
 PHY interface. The patrol scrub uses the same accumulator rule with the
 ``MIN_RATE`` of register ``SCRUB_RATE``.
 
+A read can meet a zero write of the background clear on its bank, which then has
+another row open or is in write recovery. Write mode entered for zero writes ends
+as soon as a read is queued (section 12.4), so only zero writes issued by then
+stand in the way, and the last of them issues at most one core cycle after the
+read's ACT would have issued on an idle block. The bank then needs the write
+latency, the burst, ``tWR`` and ``tRP`` before the read's own ACT. With no refresh
+of the rank in between, the controller-added latency of such a read (section 11)
+is at most
+
+  ``T_ZW = 22 + ceil((CWL + 8 + tWR) / 4) + ceil(tRP / 4) + 2``
+
+core cycles, which is 64 cycles at the reset timings. The last term covers that
+one cycle and the pick of the precharge.
+
 12.3 Load Hint
 --------------
 
