@@ -608,7 +608,8 @@ A command on an extent in the wrong state, a Release naming a host that is not
 the owner, or an undefined op ends with result INVALID and changes nothing.
 Release and Reassign are accepted on an Active or a Clearing extent. A Clearing
 extent stops its clear, and its epoch flips once every zero write already handed
-to admission has been admitted. Every host write parked on the extent goes back
+to admission has been admitted. Until then those zero writes rank at 2 (section
+12.2), so the flip never waits for idle capacity. Every host write parked on the extent goes back
 to admission stage B and gets ACCESS (section 4). Up to four extents can be
 Clearing at once. An Add, or a Reassign of an Active extent, that needs a fifth
 clear slot ends with result BUSY and changes nothing. A Reassign of a Clearing
@@ -1149,7 +1150,9 @@ mode by the count (section 12.4). On an idle block every cycle is idle capacity,
 its full rate of one zero write per core cycle. Zero writes demanded by a held
 host write (rank 2) are not limited by these conditions. While a demanded
 region is being cleared, every zero write waiting for admission ranks at 2,
-because the demanded writes are admitted behind it.
+because the demanded writes are admitted behind it. The same holds while a clear
+stopped by a Release or Reassign (section 6) still has zero writes waiting for
+admission.
 
 The minimum rate ``MIN_RATE`` of register ``CLEAR_RATE`` is given in zero writes
 per 1,024 core cycles. An accumulator, zero at reset, gains ``MIN_RATE`` in every

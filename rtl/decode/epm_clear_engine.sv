@@ -482,13 +482,22 @@ module epm_clear_engine
   // background writes already sent, which may wait for idle capacity without
   // end. The QoS unit lifts the whole clear queue while a demand walk holds a
   // region, until that region's last write has been admitted.
-  logic demand_busy_r;
+  // A stopped slot's zero writes already handed over must be admitted before
+  // its Release or Reassign can flip the epoch. On idle capacity alone they
+  // can wait without end under a steady host stream, so they lift the queue
+  // like a demand walk until the last of them is admitted.
+  logic                   demand_busy_r;
+  logic [CLEAR_SLOTS-1:0] slot_stopping;
+
+  for (genvar slot = 0; slot < CLEAR_SLOTS; slot++) begin : g_stopping
+    assign slot_stopping[slot] = !slot_active[slot] && (inflight_r[slot] != '0);
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       demand_busy_r <= 1'b0;
     end else begin
-      demand_busy_r <= |demand_held;
+      demand_busy_r <= |demand_held || |slot_stopping;
     end
   end
 
