@@ -434,6 +434,14 @@ holds back every ACT and column command to its banks. The firmware queue of each
 subchannel runs mode-register writes, MPC commands, precharges, refreshes and waits
 in order while host traffic on that subchannel is paused.
 
+The final stage reads the refresh and firmware requests only through its own
+registers, so no request input reaches a command or a done output in the same
+cycle. A firmware command stays offered until it is done. A refresh request that is
+not urgent can be withdrawn in any cycle, so the refresh engine also drives a keep
+flag, set when the request will still stand in the next cycle. A refresh step issues
+only when the registered flag is set, and a picked step whose flag is clear leaves
+the row port idle in that cycle.
+
 The ACT window of tFAW is not taken from the pick history. The final stage keeps,
 per rank, the remaining tFAW clocks of the last four ACTs it issued, loaded in the
 cycle after each ACT with tFAW plus its slot and reduced by four clocks a cycle.

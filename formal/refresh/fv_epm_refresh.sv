@@ -25,6 +25,7 @@ module fv_epm_refresh
   // only, and the firmware queue stays idle.
   // verilator lint_off UNUSEDSIGNAL
   epm_ref_req_t        ref_req;
+  logic                ref_keep;
   logic          [4:0] fw_count;
   epm_fw_issue_t       fw_issue;
   logic                fw_pause;
@@ -39,6 +40,7 @@ module fv_epm_refresh
       .i_timing  (timing),
       .i_temp_hot(temp_hot),
       .o_ref_req (ref_req),
+      .o_ref_keep(ref_keep),
       .i_ref_done(ref_done),
       .i_lat_wait(lat_wait),
       .i_fw_push (1'b0),

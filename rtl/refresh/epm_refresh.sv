@@ -14,6 +14,7 @@ module epm_refresh
 
     // Refresh requests to the scheduler
     output epm_ref_req_t  o_ref_req,
+    output logic          o_ref_keep,
     input  logic          i_ref_done,
     input  epm_lat_wait_t i_lat_wait,
 
@@ -234,6 +235,10 @@ module epm_refresh
   end
 
   assign o_ref_req = req_r;
+
+  // The scheduler registers this, so that it can issue a request that the
+  // engine will not withdraw without a path from the request to its command.
+  assign o_ref_keep = keep && !restart;
 
   // ---- Unused ----
   // The refresh windows count DRAM clocks directly, and only two timings of

@@ -23,6 +23,7 @@ module epm_sched
 
     // Refresh and firmware commands
     input  epm_ref_req_t  i_ref_req,
+    input  logic          i_ref_keep,
     output logic          o_ref_done,
     output epm_lat_wait_t o_lat_wait,
     input  epm_fw_issue_t i_fw_issue,
@@ -509,6 +510,7 @@ module epm_sched
       .i_rd_col_shared(rd_col_shared),
       .i_wr_col_shared(wr_col_shared),
       .i_ref_req      (i_ref_req),
+      .i_ref_keep     (i_ref_keep),
       .i_lat_wait     (o_lat_wait),
       .i_fw_valid     (i_fw_issue.valid),
       .o_col_cmd      (o_col_cmd),

@@ -25,6 +25,7 @@ module epm_sched_issue
     input logic          i_rd_col_shared,
     input logic          i_wr_col_shared,
     input epm_ref_req_t  i_ref_req,
+    input logic          i_ref_keep,
     input epm_lat_wait_t i_lat_wait,
     input logic          i_fw_valid,
 
@@ -233,24 +234,29 @@ module epm_sched_issue
   logic         row_ok       [ROW_CANDS];
   logic         special_live;
 
-  // A refresh or firmware pick is dropped if its request has moved on. The
-  // pick reads the requests as registered here, and only the valid bits of
-  // this cycle gate the chosen command, because the refresh engine may
-  // withdraw a request in any cycle.
+  // A refresh or firmware pick is dropped if its request has moved on. Only
+  // registered requests are read, so no request input reaches the commands
+  // in its own cycle. A firmware command stays offered until it is done. The
+  // refresh engine may withdraw a request in any cycle, so it flags a request
+  // that it keeps for the next cycle. A picked refresh that was not kept
+  // leaves the row port idle in its cycle.
   epm_ref_req_t ref_req_r;
+  logic         ref_keep_r;
   logic         fw_valid_r;
   logic         ref_done_r;
   logic         fw_done_r;
-  logic         special_now;
+  logic         special_kept;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ref_req_r  <= '0;
+      ref_keep_r <= 1'b0;
       fw_valid_r <= 1'b0;
       ref_done_r <= 1'b0;
       fw_done_r  <= 1'b0;
     end else begin
       ref_req_r  <= i_ref_req;
+      ref_keep_r <= i_ref_keep;
       fw_valid_r <= i_fw_valid;
       ref_done_r <= o_ref_done;
       fw_done_r  <= o_fw_done;
@@ -270,7 +276,7 @@ module epm_sched_issue
     end
   end
 
-  assign special_now = i_special.from_fw ? i_fw_valid : i_ref_req.valid;
+  assign special_kept = i_special.from_fw || ref_keep_r;
 
   always_comb begin
     row_cmd[SPECIAL]    = i_special.cmd;
@@ -425,7 +431,7 @@ module epm_sched_issue
     o_col_cmd.index    = col.index;
 
     o_row_cmd          = '0;
-    o_row_cmd.valid    = row_go && ((row_pick != 3'(SPECIAL)) || special_now);
+    o_row_cmd.valid    = row_go && ((row_pick != 3'(SPECIAL)) || special_kept);
     o_row_cmd.slot     = row_slot[row_pick][1:0];
     o_row_cmd.cmd      = row_cmd[row_pick];
     case (row_pick)
@@ -441,10 +447,9 @@ module epm_sched_issue
     endcase
   end
 
-  assign o_ref_done = row_go && (row_pick == 3'(SPECIAL)) && special_now && !i_special.from_fw &&
+  assign o_ref_done = row_go && (row_pick == 3'(SPECIAL)) && special_kept && !i_special.from_fw &&
       i_special.finishes;
-  assign o_fw_done = row_go && (row_pick == 3'(SPECIAL)) && special_now && i_special.from_fw &&
-      i_special.finishes;
+  assign o_fw_done = row_go && (row_pick == 3'(SPECIAL)) && i_special.from_fw && i_special.finishes;
 
   // ---- Assertions ----
 `ifndef SYNTHESIS
@@ -506,6 +511,13 @@ module epm_sched_issue
       i_page_row.cmd, '0
   ) == '0)
   else $error("epm_sched_issue: page timer PRE offered for a bank that the history holds");
+
+  // The registered keep flag stands for this cycle's request
+  a_special_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    row_go && (row_pick == 3'(SPECIAL)) |->
+    (special_kept == (i_special.from_fw ? i_fw_valid : i_ref_req.valid)))
+  else $error("epm_sched_issue: keep flag differs from the request of its cycle");
 
   a_one_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_ref_done && o_fw_done))

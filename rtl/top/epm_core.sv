@@ -135,6 +135,7 @@ module epm_core
   epm_bank_vec_t      [SUBCHANNELS-1:0]                   bank_ready;
   epm_rank_vec_t      [SUBCHANNELS-1:0]                   rank_ready;
   epm_ref_req_t       [SUBCHANNELS-1:0]                   ref_req;
+  logic               [SUBCHANNELS-1:0]                   ref_keep;
   logic               [SUBCHANNELS-1:0]                   ref_done;
   epm_lat_wait_t      [SUBCHANNELS-1:0]                   lat_wait;
   epm_fw_issue_t      [SUBCHANNELS-1:0]                   fw_issue;
@@ -345,6 +346,7 @@ module epm_core
         .i_bank        (bank_ready[sc]),
         .i_rank        (rank_ready[sc]),
         .i_ref_req     (ref_req[sc]),
+        .i_ref_keep    (ref_keep[sc]),
         .o_ref_done    (ref_done[sc]),
         .o_lat_wait    (lat_wait[sc]),
         .i_fw_issue    (fw_issue[sc]),
@@ -373,6 +375,7 @@ module epm_core
         .i_timing  (timing),
         .i_temp_hot(temp_hot[sc/2]),
         .o_ref_req (ref_req[sc]),
+        .o_ref_keep(ref_keep[sc]),
         .i_ref_done(ref_done[sc]),
         .i_lat_wait(lat_wait[sc]),
         .i_fw_push (fw_push[sc]),

@@ -42,6 +42,7 @@ module tb_epm_sched;
   epm_bank_vec_t                          bank_ready;
   epm_rank_vec_t                          rank_ready;
   epm_ref_req_t                           ref_req;
+  logic                                   ref_keep;
   logic                                   ref_done;
   epm_lat_wait_t                          lat_wait;
   epm_fw_issue_t                          fw_issue;
@@ -79,6 +80,7 @@ module tb_epm_sched;
       .i_bank        (bank_ready),
       .i_rank        (rank_ready),
       .i_ref_req     (ref_req),
+      .i_ref_keep    (ref_keep),
       .o_ref_done    (ref_done),
       .o_lat_wait    (lat_wait),
       .i_fw_issue    (fw_issue),
@@ -107,6 +109,7 @@ module tb_epm_sched;
       .i_timing  (timing),
       .i_temp_hot(temp_hot),
       .o_ref_req (ref_req),
+      .o_ref_keep(ref_keep),
       .i_ref_done(ref_done),
       .i_lat_wait(lat_wait),
       .i_fw_push (fw_push),
