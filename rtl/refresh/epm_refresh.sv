@@ -234,7 +234,7 @@ module epm_refresh
     end
   end
 
-  assign o_ref_req = req_r;
+  assign o_ref_req  = req_r;
 
   // The scheduler registers this, so that it can issue a request that the
   // engine will not withdraw without a path from the request to its command.
