@@ -32,38 +32,34 @@ switched_sched_hazard_writes_ARGS  := +test=hazard_writes +refresh=0 +verilator+
 TOP_TESTS += direct_sched_lat_release
 direct_sched_lat_release_BUILD := direct
 direct_sched_lat_release_ARGS  := +test=lat_release +refresh=0 +verilator+seed+4203 $(TOP_RUN)
-# Known failure: with eight latency-class reads in flight the Release of the still Clearing extent is busy until the 200,000-cycle watchdog, and a background zero write that never finds idle capacity is the suspected cause
-direct_sched_lat_release_XFAIL := 1
 
 TOP_TESTS += switched_sched_lat_release
 switched_sched_lat_release_BUILD := switched
 switched_sched_lat_release_ARGS  := +test=lat_release +refresh=0 +verilator+seed+4204 $(TOP_RUN)
-# Known failure: as direct_sched_lat_release
-switched_sched_lat_release_XFAIL := 1
 
 # ---- Release and Reassign in write mode with hazard-held writes ----
 TOP_TESTS += direct_sched_release_write_mode
 direct_sched_release_write_mode_BUILD := direct
 direct_sched_release_write_mode_ARGS  := +test=release_write_mode +clear_rate=0 +refresh=0 +verilator+seed+4205 $(TOP_RUN)
-# Known failure: with CLEAR_RATE.MIN_RATE at 0 and a write stream on subchannel 0 the Release of the still Clearing extent is busy until the 200,000-cycle watchdog, with none of the owner's requests in flight
+# Known failure: the Release ends, but the stimulus does not hold the bus in write mode while the owner's reads are sent (one RD issues, which section 12.4 allows for write mode entered with no read queued), so the case of held writes in write mode is not reached
 direct_sched_release_write_mode_XFAIL := 1
 
 TOP_TESTS += direct_sched_reassign_write_mode
 direct_sched_reassign_write_mode_BUILD := direct
 direct_sched_reassign_write_mode_ARGS  := +test=reassign_write_mode +clear_rate=0 +refresh=0 +verilator+seed+4206 $(TOP_RUN)
-# Known failure: as direct_sched_release_write_mode, for the Reassign
+# Known failure: as direct_sched_release_write_mode, for the Reassign (the Reassign ends)
 direct_sched_reassign_write_mode_XFAIL := 1
 
 TOP_TESTS += switched_sched_release_write_mode
 switched_sched_release_write_mode_BUILD := switched
 switched_sched_release_write_mode_ARGS  := +test=release_write_mode +refresh=0 +verilator+seed+4211 $(TOP_RUN)
-# Known failure: not yet run, the switched build was not rebuilt in time
+# Known failure: as direct_sched_release_write_mode (the Release ends, one RD issues while the owner's reads are sent)
 switched_sched_release_write_mode_XFAIL := 1
 
 TOP_TESTS += switched_sched_reassign_write_mode
 switched_sched_reassign_write_mode_BUILD := switched
 switched_sched_reassign_write_mode_ARGS  := +test=reassign_write_mode +refresh=0 +verilator+seed+4212 $(TOP_RUN)
-# Known failure: not yet run, the switched build was not rebuilt in time
+# Known failure: as switched_sched_release_write_mode, for the Reassign
 switched_sched_reassign_write_mode_XFAIL := 1
 
 # ---- One line from two hosts across an extent move ----
