@@ -359,7 +359,11 @@ in the plan before the RTL was changed.
    R6-2   A latency-class read always waits, so the    Hang        Fixed. An aged write or a release drain      ``sched_direction_lat_stream``,
           bus leaves write mode at once, writes                    gets one batch ahead of a waiting            ``direct_sched_lat_release``,
           never issue and a Release never drains its               latency-class read, inside the latency       ``switched_sched_lat_release``
-          old epoch                                                class maximum
+          old epoch                                                class maximum. A Release of a Clearing
+                                                                   extent also waited without end for a
+                                                                   zero write on idle capacity, so the
+                                                                   stopped clear's zero writes now rank at 2
+                                                                   until admitted (specification, section 6)
    R6-3   A demand raised in the cycle its region      Data        Fixed. The extent-table and clear-map reads  ``decode_clear_race`` (demands at offsets
           completes starts a second clear that         corruption  are write-first with forwarding of state,    -3 to +2 of a completion),
           zeroes an admitted write, and a write whose              epoch and map writes, and a request whose    ``decode_release_race``, ``tracker``
@@ -372,7 +376,9 @@ in the plan before the RTL was changed.
           worst clock phase, because a stage was       miss        from stage 1, the empty-bypass path leaves   (budget in the microarchitecture,
           added to a measured figure                               the extent check to the stage B recheck,     section 9)
                                                                    and the budget is kept as a worst-phase
-                                                                   table
+                                                                   table. The extent read has since moved to
+                                                                   stage 2, from registered stage-1 fields,
+                                                                   at the same idle latency
    =====  ===========================================  ==========  ===========================================  ==========================================
 
 7 Review of the Departures from the Plan

@@ -316,6 +316,15 @@ assumption here, which the tracker asserts in simulation. Write completions
 and rejects are answered in the tracker outside the partitions and are not
 covered by this check.
 
+A second check of the partition (``tracker_fill``) runs one partition at 4
+entries of each kind, with the lane generations and epochs free and the same
+properties bound in, so that its tables fill within the depth. The bounded
+check of 16 cycles (``abc bmc3``) passes, and the cover task of 16 cycles
+(``btor btormc``) reaches a full read table, a full write table, a write entry
+freed after its WR and its data, a recheck drop and the six hazard covers of
+the full-size task, each by cycle 7. Both tasks together take under a
+minute.
+
 The scheduler queues pick their column and row commands with an age matrix
 of 32 entries after masking for latency class first and aged entries next.
 The age matrix has a size parameter, so it is proved unbounded (``abc
@@ -346,6 +355,21 @@ plus the wait behind older aged entries for a bandwidth-class entry while no
 latency-class entry requests. The full scheduler with its bank timing, the
 final stage between the read and write queues and the row commands are not
 proved.
+
+The issue bound of the specification, section 12.4, has a check on the full
+scheduler with its bank timing (``formal/sched_bound``) at 2 entries a queue, 2
+bank groups and 2 rows, with small programmed timings and both age caps at 0,
+so that every request is aged when it enters. One bound term is then 58 cycles,
+and depth 60 is the first at which any bound falls due, which covers only a
+request entering in the first cycle after reset with no other aged request.
+A run passed frames 0 to 59 in about 25 minutes and was stopped in frame 60,
+so the check has no result. It is not part of ``make formal`` and runs alone
+through ``make formal-sched_bound``. The same properties, bound into the
+scheduler in the unit test ``sched_issue_bound``, fail: during a stream of
+reads to one bank group with a read age cap of 24, a read entry aged with no
+other aged request was still queued 119 cycles later, the length of its bound
+at the reset timings. Whether the design or the property is wrong was not
+decided, and the test is a listed known failure.
 
 The refresh engine is checked alone, with the settings held from reset, the
 firmware queue idle, and the temperature flag, the latency-class waits and
