@@ -116,8 +116,6 @@ direct_corner_sched_drain_ARGS  := +test=sched_drain +refresh=0 +verilator+seed+
 TOP_TESTS += direct_corner_page_close
 direct_corner_page_close_BUILD := direct
 direct_corner_page_close_ARGS  := +test=page_close +refresh=0 +verilator+seed+3502 $(TOP_RUN)
-# Known failure: the last run flagged one RD kept open, which the DDR5 trace shows was held by a second read of the same line that the test had matched to the first read's RD; the row-hit stream now reads distinct lines and has not been rerun
-direct_corner_page_close_XFAIL := 1
 
 # ---- Error log ----
 TOP_TESTS += direct_corner_error_log

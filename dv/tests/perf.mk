@@ -19,8 +19,6 @@ direct_latency_zero_write_ARGS  := +test=latency_zero_write +verilator+seed+7709
 TOP_TESTS += switched_latency_zero_write
 switched_latency_zero_write_BUILD := switched
 switched_latency_zero_write_ARGS  := +test=latency_zero_write +verilator+seed+7710 $(TOP_RUN)
-# Known failure: not yet run in this build with the T_ZW limit of section 12.2, which the direct run meets
-switched_latency_zero_write_XFAIL := 1
 
 # ---- Bandwidth ----
 TOP_TESTS += direct_bandwidth
