@@ -70,15 +70,11 @@ direct_sched_move_same_line_ARGS  := +test=move_same_line +verilator+seed+4207 $
 TOP_TESTS += switched_sched_move_same_line
 switched_sched_move_same_line_BUILD := switched
 switched_sched_move_same_line_ARGS  := +test=move_same_line +verilator+seed+4208 $(TOP_RUN)
-# Known failure: not yet run, the switched build was not rebuilt in time
-switched_sched_move_same_line_XFAIL := 1
 
 # ---- Refresh falling due while aged write batches run ----
 TOP_TESTS += direct_sched_refresh_batch
 direct_sched_refresh_batch_BUILD := direct
 direct_sched_refresh_batch_ARGS  := +test=refresh_batch +verilator+seed+4209 $(TOP_RUN)
-# Known failure: its one run failed on a fault of the test, whose owed bound counted credits from CTRL.ENABLE while launches before the watch went unrecorded; the bound now uses the launches alone and has not been rerun
-direct_sched_refresh_batch_XFAIL := 1
 
 # ---- Longest wait of a parked write ----
 TOP_TESTS += direct_sched_park_wait
