@@ -191,8 +191,8 @@ Both ran at low priority beside other builds, so their times are long. The
 refresh layout predates the SDC change that leaves a unit's own clock insertion out
 of its core input delay checks. With that change the PHY interface passes clock
 tree synthesis, where before it failed with hold violations on every input
-register (`Max buffer count reached`); its layout was still routing when this
-README was written. The data path unit of the default list was not laid out, and
+register (`Max buffer count reached`); its layout was stopped
+while routing, with 4,016 violations left in the router's second pass at 8.7 GB. The data path unit of the default list was not laid out, and
 the other units do not meet timing in `make synth` yet.
 
 | Unit (build), size | Commit | Cells | Area (um2) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | Routed nets | DRC | Flow time |
