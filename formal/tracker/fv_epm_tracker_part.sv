@@ -5,7 +5,9 @@
 module fv_epm_tracker_part
   import epm_pkg::*;
 #(
-    parameter int NLANES = 4
+    parameter int NLANES     = 4,
+    parameter int ENTRIES    = PART_ENTRIES,
+    parameter bit FREE_STATE = 0
 ) (
     input logic           clk,
     input logic           rst_n,
@@ -24,16 +26,17 @@ module fv_epm_tracker_part
     input epm_slot_evt_t  wr_data_done,
     input logic           line_lookup,
     input epm_entry_t     lookup_index,
-    input logic           line_free
+    input logic           line_free,
+    input logic           epoch,
+    input logic [NLANES-1:0] lane_gen
 );
 
-  localparam int ENTRIES = PART_ENTRIES;
   localparam int COPY_W = ENTRY_W + 1;
 
   logic             [  ENTRY_W:0] free_read;
   logic             [  ENTRY_W:0] free_write;
   epm_sched_alloc_t               sched_alloc;
-  logic             [ENTRIES-1:0] wr_blocked;
+  logic        [PART_ENTRIES-1:0] wr_blocked;
   epm_wb_write_t                  wb_write;
   epm_local_rd_t                  local_rd;
   epm_entry_t                     line_index;
@@ -55,8 +58,16 @@ module fv_epm_tracker_part
     adm_dram.col = COL_W'(adm_line);
   end
 
+  // Epochs and lane generations are held at zero unless FREE_STATE is set
+  logic              part_epoch;
+  logic [NLANES-1:0] part_lane_gen;
+
+  assign part_epoch    = FREE_STATE ? epoch : 1'b0;
+  assign part_lane_gen = FREE_STATE ? lane_gen : '0;
+
   epm_tracker_part #(
-      .NLANES(NLANES)
+      .NLANES (NLANES),
+      .ENTRIES(ENTRIES)
   ) u_dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
@@ -71,8 +82,8 @@ module fv_epm_tracker_part
       .i_adm_data        ('0),
       .i_req_drop        (req_drop),
       .i_req_zero        (req_zero),
-      .i_epoch           (1'b0),
-      .i_lane_gen        ('0),
+      .i_epoch           (part_epoch),
+      .i_lane_gen        (part_lane_gen),
       .o_free_read       (free_read),
       .o_free_write      (free_write),
       .o_sched_alloc     (sched_alloc),
@@ -190,5 +201,50 @@ module fv_epm_tracker_part
 
   m_line_free :
   assume property (@(posedge clk) !line_free || (line_held_r && line_owed_r[line_index]));
+
+  // ---- Reduced tables ----
+  if (ENTRIES < PART_ENTRIES) begin : g_reduced
+    // Events name entries of the reduced tables only
+    m_index_range :
+    assume property (@(posedge clk)
+      (!col_issue.valid || (col_issue.index < ENTRY_W'(ENTRIES))) &&
+      (!wr_data_done.valid || (wr_data_done.index < ENTRY_W'(ENTRIES))) &&
+      (!fwd_done.valid || (fwd_done.index < ENTRY_W'(ENTRIES))) &&
+      (!line_lookup || (lookup_index < ENTRY_W'(ENTRIES))));
+
+    // ---- Reach ----
+    // A full read table and a full write table, each with every entry waiting
+    // for its column command, a write entry freed after its WR and its data,
+    // and a request dropped by the recheck. A drop gives its
+    // entry back in the free count too, so the free cover waits out a drop.
+    logic [ENTRY_W:0] free_write_r;
+    logic             held_r;
+    logic [      1:0] drop_r;
+    logic             drop_seen;
+
+    assign drop_seen = held_r && req_drop;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        free_write_r <= '0;
+        held_r       <= 1'b0;
+        drop_r       <= '0;
+      end else begin
+        free_write_r <= free_write;
+        held_r       <= adm_valid;
+        drop_r       <= {drop_r[0], drop_seen};
+      end
+    end
+
+    c_read_full :
+    cover property (@(posedge clk) rst_n && (free_read == '0) && (&rd_queued_r));
+    c_write_full :
+    cover property (@(posedge clk) rst_n && (free_write == '0) && (&wr_queued_r));
+    c_write_freed :
+    cover property (@(posedge clk) rst_n && (free_write > free_write_r) && (drop_r == '0) &&
+                    !drop_seen);
+    c_recheck_drop :
+    cover property (@(posedge clk) rst_n && drop_seen);
+  end
 
 endmodule

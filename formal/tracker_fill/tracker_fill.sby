@@ -14,8 +14,8 @@ bmc: abc bmc3
 cover: btor btormc
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL epm_pkg.sv epm_pick_first.sv epm_tracker_part.sv epm_tracker_part_props.sv epm_tracker_part_bind.sv fv_epm_tracker_fill.sv --top fv_epm_tracker_fill
-prep -top fv_epm_tracker_fill
+read_slang -D SYNTHESIS -D FORMAL epm_pkg.sv epm_pick_first.sv epm_tracker_part.sv epm_tracker_part_props.sv epm_tracker_part_bind.sv fv_epm_tracker_part.sv --top fv_epm_tracker_part -G ENTRIES=4 -G FREE_STATE=1
+prep -top fv_epm_tracker_part
 
 [files]
 rtl/pkg/epm_pkg.sv
@@ -23,4 +23,4 @@ rtl/common/epm_pick_first.sv
 rtl/tracker/epm_tracker_part.sv
 formal/tracker/epm_tracker_part_props.sv
 formal/tracker/epm_tracker_part_bind.sv
-formal/tracker_fill/fv_epm_tracker_fill.sv
+formal/tracker/fv_epm_tracker_part.sv
