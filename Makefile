@@ -28,9 +28,10 @@ export OBJCACHE CCACHE_DIR
 COVERAGE   ?= 1
 # Code that runs once is compiled without optimization. With coverage its
 # files hold every point's registration, and the top-level builds spent most
-# of their time optimizing them.
+# of their time optimizing them. The optimization of the code that runs
+# every cycle is chosen per build below.
 VFLAGS     := --binary --timing --assert -Wall --x-initial unique -j $(JOBS) \
-              -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -Idv/tb rtl/lint/waivers.vlt
+              -MAKEFLAGS OPT_SLOW=-O0 -Idv/tb rtl/lint/waivers.vlt
 VLT_FILES  := rtl/lint/waivers.vlt
 ifeq ($(COVERAGE),1)
 VLT_FILES  += dv/coverage/tb_coverage.vlt
@@ -39,6 +40,10 @@ endif
 BUILDS     := direct switched
 direct_TOP   := epm_direct_top
 switched_TOP := epm_switched_top
+
+# CPU seconds in a file written by the shell's time keyword with
+# TIMEFORMAT='%U %S'
+cpu_of = $$(awk '{ printf "%.0f", $$1 + $$2 }' $(1))
 
 .PHONY: all lint test elab coverage formal model mutants mutants-draw clean unit top
 all: lint test elab
@@ -51,14 +56,20 @@ lint:
 	@$(MAKE) --no-print-directory -k -j $(JOBS) $(LINT_JOBS)
 
 lint-verilator-%:
-	@start=$$(date +%s); \
-	$(VERILATOR) --lint-only -Wall rtl/lint/waivers.vlt -f rtl/epm_$*.f --top-module $($*_TOP); \
-	status=$$?; echo "lint: verilator -Wall $* ($$(( $$(date +%s) - start ))s)"; exit $$status
+	@mkdir -p $(BUILD)/lint
+	@start=$$(date +%s); TIMEFORMAT='%U %S'; \
+	{ time $(VERILATOR) --lint-only -Wall rtl/lint/waivers.vlt -f rtl/epm_$*.f --top-module $($*_TOP) \
+	  2>&3; } 3>&2 2> $(BUILD)/lint/verilator-$*.cpu; status=$$?; \
+	echo "lint: verilator -Wall $* ($$(( $$(date +%s) - start ))s, $(call cpu_of,$(BUILD)/lint/verilator-$*.cpu) CPU-s)"; \
+	exit $$status
 
 lint-slang-%:
-	@start=$$(date +%s); \
-	$(SLANG) -q -f rtl/epm_$*.f --top $($*_TOP); \
-	status=$$?; echo "lint: slang $* ($$(( $$(date +%s) - start ))s)"; exit $$status
+	@mkdir -p $(BUILD)/lint
+	@start=$$(date +%s); TIMEFORMAT='%U %S'; \
+	{ time $(SLANG) -q -f rtl/epm_$*.f --top $($*_TOP) 2>&3; } 3>&2 2> $(BUILD)/lint/slang-$*.cpu; \
+	status=$$?; \
+	echo "lint: slang $* ($$(( $$(date +%s) - start ))s, $(call cpu_of,$(BUILD)/lint/slang-$*.cpu) CPU-s)"; \
+	exit $$status
 
 # ---- Elaboration ----
 # The script reaches Yosys in double quotes, so the $ of each cell type is
@@ -71,12 +82,13 @@ elab:
 
 elab-%:
 	@mkdir -p $(BUILD)/elab
-	@start=$$(date +%s); \
-	$(YOSYS) -q -l $(BUILD)/elab/$*.log \
+	@start=$$(date +%s); TIMEFORMAT='%U %S'; \
+	{ time $(YOSYS) -q -l $(BUILD)/elab/$*.log \
 	  -p "read_slang -f rtl/epm_$*.f --top $($*_TOP); $(subst TOP,$($*_TOP),$(ELAB_CHECK))" \
-	  > /dev/null; status=$$?; seconds=$$(( $$(date +%s) - start )); \
-	if [ $$status -eq 0 ]; then echo "elab: yosys $* ($${seconds}s)"; \
-	else echo "elab: $* failed after $${seconds}s, see $(BUILD)/elab/$*.log"; exit 1; fi
+	  > /dev/null; } 2> $(BUILD)/elab/$*.cpu; status=$$?; \
+	timing="$$(( $$(date +%s) - start ))s, $(call cpu_of,$(BUILD)/elab/$*.cpu) CPU-s"; \
+	if [ $$status -eq 0 ]; then echo "elab: yosys $* ($$timing)"; \
+	else echo "elab: $* failed after $$timing, see $(BUILD)/elab/$*.log"; exit 1; fi
 
 # ---- Tests ----
 TB_UTIL    := dv/common/epm_tb_util_pkg.sv
@@ -153,9 +165,17 @@ RUNTIME_FIRST ?= $(if $(OBJCACHE),$(call unit_bin,$(firstword $(filter common_fi
 # compile time on their hundreds of small files.
 UNIT_VFLAGS := --output-groups 0
 
+# Unit builds compile without optimization, which takes about a third of the
+# compile time of -O1 and runs 3.5 to 5 times slower. The builds whose runs
+# would lose more than their compile saves are optimized, as are the
+# top-level builds.
+UNIT_OPTIMIZED := sched decode_clear_full decode_extent decode_clear_race host_port_switched
+opt_fast = -MAKEFLAGS OPT_FAST=$(if $(filter $(1),$(UNIT_OPTIMIZED)),-O1,-O0)
+TOP_OPT  := -MAKEFLAGS OPT_FAST=-O1
+
 define unit_build_rule
 $(call unit_bin,$(1)): $$($(1)_SRCS) $(VLT_FILES) | $$(filter-out $(call unit_bin,$(1)),$$(RUNTIME_FIRST))
-	$(call build_recipe,$(BUILD)/unit/$(1),$(call unit_bin,$(1)),$(UNIT_VFLAGS) $$($(1)_FLAGS),$$($(1)_TOP),$$($(1)_SRCS))
+	$(call build_recipe,$(BUILD)/unit/$(1),$(call unit_bin,$(1)),$(UNIT_VFLAGS) $(call opt_fast,$(1)) $$($(1)_FLAGS),$$($(1)_TOP),$$($(1)_SRCS))
 endef
 $(foreach b,$(UNIT_BUILDS),$(eval $(call unit_build_rule,$(b))))
 
@@ -164,7 +184,7 @@ TOP_BEFORE :=
 define build_rule
 $(BUILD)/top/$(1)/V$$($(1)_TB): $$($(1)_SRCS) $(VLT_FILES) | $(TOP_BEFORE)
 	@echo "build: $(1)"
-	$(call build_recipe,$(BUILD)/top/$(1),$(BUILD)/top/$(1)/V$($(1)_TB),$$($(1)_FLAGS),$$($(1)_TB),$$($(1)_SRCS))
+	$(call build_recipe,$(BUILD)/top/$(1),$(BUILD)/top/$(1)/V$($(1)_TB),$(TOP_OPT) $$($(1)_FLAGS),$$($(1)_TB),$$($(1)_SRCS))
 TOP_BEFORE := $(BUILD)/top/$(1)/V$($(1)_TB)
 endef
 $(foreach b,$(TOP_BUILDS),$(eval $(call build_rule,$(b))))
@@ -224,17 +244,17 @@ FORMAL_LIMIT ?= 4000
 formal-%:
 	@mkdir -p $(BUILD)/formal
 	@mode="$$(awk '/^([a-z_]+: )?(mode|depth) / {printf "%s%s", sep, $$0; sep=", "}' formal/$*/$*.sby)"; \
-	start=$$(date +%s); \
-	timeout -k 30 $(FORMAL_LIMIT) sby -f --prefix $(BUILD)/formal/$* formal/$*/$*.sby \
-	  > $(BUILD)/formal/$*.log 2>&1; rc=$$?; \
-	seconds=$$(( $$(date +%s) - start )); \
+	start=$$(date +%s); TIMEFORMAT='%U %S'; \
+	{ time timeout -k 30 $(FORMAL_LIMIT) sby -f --prefix $(BUILD)/formal/$* formal/$*/$*.sby \
+	  > $(BUILD)/formal/$*.log 2>&1; } 2> $(BUILD)/formal/$*.cpu; rc=$$?; \
+	seconds="$$(( $$(date +%s) - start )) s, $(call cpu_of,$(BUILD)/formal/$*.cpu) CPU-s"; \
 	result="$$(grep -o 'DONE.*' $(BUILD)/formal/$*.log | sort -u | paste -sd ' ')"; \
 	other="$$(grep -o 'DONE ([A-Z]*' $(BUILD)/formal/$*.log | grep -v 'DONE (PASS')"; \
 	if [ $$rc -eq 0 ] && [ -n "$$result" ] && [ -z "$$other" ]; then \
-	  echo "PASS   formal $* ($$mode: $$result, $$seconds s)"; \
+	  echo "PASS   formal $* ($$mode: $$result, $$seconds)"; \
 	else \
 	  [ $$rc -eq 124 ] && result="stopped after $(FORMAL_LIMIT) s"; \
-	  echo "FAIL   formal $* ($$mode: $${result:-no result}, $$seconds s, see $(BUILD)/formal/$*.log)"; \
+	  echo "FAIL   formal $* ($$mode: $${result:-no result}, $$seconds, see $(BUILD)/formal/$*.log)"; \
 	  exit 1; \
 	fi
 
