@@ -28,6 +28,7 @@ are the same or Yosys proves them equivalent.
 """
 
 import os
+import re
 import resource
 import shutil
 import subprocess
@@ -68,6 +69,28 @@ def locate(lines, number, old):
     return min(matches, key=lambda i: abs(i - (int(number) - 1)))
 
 
+ROW = threading.local()
+
+
+def call(args, timeout=None, **options):
+    """Runs a command without output and adds the CPU time of it and of its
+    children to the current row. Returns its exit status, or None when it
+    ran past the time-out and was killed."""
+    process = subprocess.Popen(args, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
+                               **options)
+    timer = threading.Timer(timeout, process.kill) if timeout else None
+    if timer:
+        timer.start()
+    _pid, status, usage = os.wait4(process.pid, 0)
+    if timer:
+        timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    ROW.cpu = getattr(ROW, "cpu", 0.0) + usage.ru_utime + usage.ru_stime
+    if timeout and process.returncode == -9:
+        return None
+    return process.returncode
+
+
 def build_env():
     """The environment of make test, with its object cache."""
     env = dict(os.environ)
@@ -80,10 +103,8 @@ def build_env():
 
 def run_test(tree, build, test):
     """Builds and runs one test in a tree, returns its result line."""
-    subprocess.run(["make", "--no-print-directory", "JOBS=1", f"BUILD={build}", "RUNTIME_FIRST=",
-                    f"{build}/results/{test}.result"],
-                   cwd=tree, env=build_env(), stdout=subprocess.DEVNULL,
-                   stderr=subprocess.DEVNULL, check=False)
+    call(["make", "--no-print-directory", "JOBS=1", f"BUILD={build}", "RUNTIME_FIRST=",
+          f"{build}/results/{test}.result"], cwd=tree, env=build_env())
     result = Path(tree) / build / "results" / f"{test}.result"
     return result.read_text().strip() if result.exists() else None
 
@@ -115,13 +136,7 @@ class Unmutated:
 
 def yosys(script, log):
     """Runs one Yosys script; a time-out counts as a failure."""
-    try:
-        done = subprocess.run(["yosys", "-q", "-l", str(log), "-p", script],
-                              stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
-                              timeout=PROOF_LIMIT, check=False)
-    except subprocess.TimeoutExpired:
-        return False
-    return done.returncode == 0
+    return call(["yosys", "-q", "-l", str(log), "-p", script], timeout=PROOF_LIMIT) == 0
 
 
 def prove(work, module):
@@ -202,10 +217,17 @@ def run(row, modules, unmutated):
 
 
 def timed(row, modules, unmutated):
-    """Runs one row and adds its wall-clock time to the detail."""
+    """Runs one row and adds its wall-clock and CPU time to the detail."""
     start = time.monotonic()
+    ROW.cpu = 0.0
     outcome, detail = run(row, modules, unmutated)
-    return outcome, f"{detail}, {time.monotonic() - start:.0f} s in all"
+    return outcome, f"{detail}, {time.monotonic() - start:.0f} s and {ROW.cpu:.0f} CPU-s in all"
+
+
+def cpu_seconds(result):
+    """CPU seconds of a result line, zero where it gives none."""
+    match = re.search(r"(\d+) CPU-s", result)
+    return int(match.group(1)) if match else 0
 
 
 def count_live():
@@ -241,7 +263,12 @@ def main():
     first = sorted({row[7] for row in rows if row[0] not in modules})
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         list(pool.map(unmutated.result, first))
-        outcomes = list(pool.map(lambda row: timed(row, modules, unmutated), rows))
+        # Proofs and the rows of the slowest tests start first, so that the
+        # run does not end on one of them alone
+        order = sorted(range(len(rows)), key=lambda index: (
+            rows[index][0] not in modules, -cpu_seconds(unmutated.results.get(rows[index][7], ""))))
+        done = dict(zip(order, pool.map(lambda index: timed(rows[index], modules, unmutated), order)))
+        outcomes = [done[index] for index in range(len(rows))]
     for test, result in sorted(unmutated.results.items()):
         print(f"unmutated\t{test}\t{result}")
     bad = 0
