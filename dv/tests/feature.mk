@@ -59,9 +59,11 @@ direct_shadow_commit_BUILD := direct
 direct_shadow_commit_ARGS  := +test=shadow_commit +verilator+seed+41 $(TOP_RUN)
 
 # ---- Token buckets ----
+# The capped host answers about 190 lines in a window of 3,000 cycles, so one
+# line is a tenth of the 5% rate tolerance
 TOP_TESTS += direct_qos_tokens
 direct_qos_tokens_BUILD := direct
-direct_qos_tokens_ARGS  := +test=qos_tokens +verilator+seed+42 $(TOP_RUN)
+direct_qos_tokens_ARGS  := +test=qos_tokens +qos_window=3000 +verilator+seed+42 $(TOP_RUN)
 
 # ---- Latency histograms ----
 TOP_TESTS += direct_histogram
