@@ -112,13 +112,19 @@ DV_BIND := dv/cover/epm_cover_host.sv dv/cover/epm_cover_core.sv dv/cover/epm_co
 direct_SRCS   += $(DV_BIND)
 switched_SRCS += $(DV_BIND)
 
-# The longest runs start first, so that make -j does not end on one of them
-LONG_TESTS := decode_clear_full switched_lat_load_same_bank switched_lat_load_all_bank \
-              switched_random_ember switched_reset_host direct_lat_load_hot direct_reset_core \
-              direct_lat_load_all_bank direct_corner_history_faw direct_lat_load_same_bank \
-              direct_bandwidth direct_bandwidth_mixed direct_reset_host direct_histogram \
-              switched_histogram switched_extent_traffic_jade direct_random_cobalt \
-              direct_random_dune direct_extent_traffic_garnet
+# The longest runs start first, so that make -j does not end on one of them.
+# The order is that of their CPU time in the last CI run.
+LONG_TESTS := decode_clear_full direct_errlog_saturate direct_bandwidth_mixed \
+              direct_lat_load_same_bank direct_lat_load_all_bank direct_bandwidth \
+              direct_lat_load_hot switched_lat_load_same_bank switched_lat_load_all_bank \
+              direct_corner_reset_each direct_model_e2 direct_model_t5 switched_random_ember \
+              switched_extent_traffic_jade switched_reset_host direct_random_cobalt \
+              switched_corner_reset_extent_core direct_latency_zero_write \
+              direct_corner_reset_extent_host switched_corner_reset_extent_host switched_latency \
+              switched_latency_zero_write direct_seq_bandwidth_all direct_random_basalt \
+              direct_latency direct_reset_core sched_latency direct_random_amber direct_qos_tokens \
+              direct_seq_bandwidth_one direct_sched_aged_read direct_random_dune \
+              direct_sched_aged_write
 long_first  = $(filter $(1),$(LONG_TESTS)) $(filter-out $(LONG_TESTS),$(1))
 
 UNIT_RESULTS := $(patsubst %,$(RESULTS)/%.result,$(call long_first,$(UNIT_TESTS)))
