@@ -87,10 +87,12 @@ TOP_TESTS += direct_random_dune
 direct_random_dune_BUILD := direct
 direct_random_dune_ARGS  := +test=random +verilator+seed+4404 $(TOP_RUN)
 
-# Resets in mid-traffic
+# Resets in mid-traffic. With 2,000 requests a host, as in
+# switched_corner_reset_core, the core reset of this seed still finds 92
+# requests in flight, and most of the run is the traffic after it.
 TOP_TESTS += direct_reset_core
 direct_reset_core_BUILD := direct
-direct_reset_core_ARGS  := +test=reset_core +verilator+seed+5505 $(TOP_RUN)
+direct_reset_core_ARGS  := +test=reset_core +requests=2000 +verilator+seed+5505 $(TOP_RUN)
 
 TOP_TESTS += direct_reset_host
 direct_reset_host_BUILD := direct
