@@ -18,8 +18,15 @@ package epm_pkg;
   localparam int BANK_ID_W = 6;
 
   // ---- Host message ----
+  // EPM_SIZE_REDUCED selects the smaller set used for the gate-level netlist.
+  // It keeps the DRAM geometry, the address map and the register map.
+`ifdef EPM_SIZE_REDUCED
+  localparam int TAG_W = 5;
+  localparam int TAGS = 32;
+`else
   localparam int TAG_W = 7;
   localparam int TAGS = 128;
+`endif
   localparam int HADDR_W = 42;
   localparam int LINE_BITS = 512;
   localparam int OPC_W = 3;
@@ -27,8 +34,13 @@ package epm_pkg;
   localparam int HINT_W = 2;
   localparam int POOL_DIRECT = 32;
   localparam int POOL_SWITCHED = 64;
+`ifdef EPM_SIZE_REDUCED
+  localparam int RSPBUF_DIRECT = 32;
+  localparam int RSPBUF_SWITCHED = 64;
+`else
   localparam int RSPBUF_DIRECT = 128;
   localparam int RSPBUF_SWITCHED = 256;
+`endif
 
   typedef logic [LINE_BITS-1:0] epm_line_t;
   typedef logic [TAG_W-1:0] epm_tag_t;
@@ -210,8 +222,13 @@ package epm_pkg;
   } epm_ext_update_t;
 
   // ---- Transaction IDs ----
+`ifdef EPM_SIZE_REDUCED
+  localparam int PART_ENTRIES = 8;
+  localparam int ENTRY_W = 3;
+`else
   localparam int PART_ENTRIES = 32;
   localparam int ENTRY_W = 5;
+`endif
   localparam int TRACKER_ENTRIES = SUBCHANNELS * 2 * PART_ENTRIES;
 
   typedef logic [ENTRY_W-1:0] epm_entry_t;
