@@ -52,25 +52,30 @@ module epm_sched_dir
   // ---- Mode changes ----
   // Writes held by a hazard are not in the free count, so they neither reach
   // the high watermark nor keep the bus in write mode.
-  logic write_mode_r;
-  logic full_r;
-  logic full_now;
-  logic enter_write;
-  logic leave_write;
-  logic change;
+  logic       write_mode_r;
+  logic       full_r;
+  logic       full_now;
+  logic [5:0] wr_count;
+  logic       enter_write;
+  logic       leave_write;
+  logic       change;
+
+  // The watermarks are compared at their register width, so that a mark above
+  // a reduced queue is never reached instead of being cut to the count width.
+  assign wr_count = 6'(i_wr_free_count);
 
   // Write mode entered only because no read was queued gives way to the next
   // read at once, so an idle read never waits behind background zero writes.
   // Write mode that reached the high watermark or serves an urgent write runs
   // down to the low watermark as before.
-  assign full_now = (i_wr_free_count >= COUNT_W'(i_wr_high)) || wr_urgent;
+  assign full_now = (wr_count >= i_wr_high) || wr_urgent;
 
   assign enter_write = (i_wr_free_count != '0) &&
-      ((!rd_urgent && ((i_wr_free_count >= COUNT_W'(i_wr_high)) || !i_rd_any)) ||
+      ((!rd_urgent && ((wr_count >= i_wr_high) || !i_rd_any)) ||
        (wr_urgent && (!rd_urgent || batch_done)));
 
   assign leave_write = (i_wr_free_count == '0) ||
-      (!wr_urgent && i_rd_any && ((i_wr_free_count <= COUNT_W'(i_wr_low)) || !full_r)) ||
+      (!wr_urgent && i_rd_any && ((wr_count <= i_wr_low) || !full_r)) ||
       (!wr_urgent && i_rd_lat) || (rd_urgent && batch_done);
 
   assign change = write_mode_r ? leave_write : enter_write;
