@@ -60,7 +60,7 @@ package epm_scoreboard_pkg;
   // Read entries that may be in use besides host reads (one scrub line), and
   // write entries that may all be in use
   localparam int HINT_SCRUB_READS   = 1;
-  localparam int HINT_WRITE_ENTRIES = 128;
+  localparam int HINT_WRITE_ENTRIES = SUBCHANNELS * PART_ENTRIES;
 
   typedef struct {
     int      host;
@@ -241,8 +241,8 @@ package epm_scoreboard_pkg;
 
       // Fewest free entries: every write entry and every open host read used
       tracker = 0;
-      if (256 - HINT_WRITE_ENTRIES - HINT_SCRUB_READS - reads_open < 64) tracker = 1;
-      if (256 - HINT_WRITE_ENTRIES - HINT_SCRUB_READS - reads_open < 16) tracker = 2;
+      if (TRACKER_ENTRIES - HINT_WRITE_ENTRIES - HINT_SCRUB_READS - reads_open < 64) tracker = 1;
+      if (TRACKER_ENTRIES - HINT_WRITE_ENTRIES - HINT_SCRUB_READS - reads_open < 16) tracker = 2;
 
       return max3(pool_level(queued, credit_cap[host][CLASS_LAT] + credit_cap[host][CLASS_BW]),
                   tokens, tracker);

@@ -557,8 +557,8 @@ package epm_tests_qos_pkg;
   // ACCESS at decode without entering the pool, from hosts whose pool level
   // is known to be lower than the expected tracker level.
   class epm_test_load_hint_tracker extends epm_qos_test;
-    localparam int ENTRIES          = 256;
-    localparam int SC_ENTRIES       = 32;
+    localparam int ENTRIES          = TRACKER_ENTRIES;
+    localparam int SC_ENTRIES       = PART_ENTRIES;
     localparam int CLEAR_HELD_MAX   = 8;
     localparam int FIRMWARE_WAIT    = 4095;
     localparam int FIRMWARE_WAITS   = 3;
