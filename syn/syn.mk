@@ -51,17 +51,18 @@ $(addprefix pnr/,$(PNR_DESIGNS)): pnr/%:
 	  echo "pnr: $* stopped, see build/syn/pnr_$(subst /,_,$*).log"
 
 # ---- Gate-level check ----
-# Outside CI. The direct build is synthesized to Yosys's generic cells at
-# full size, since its sizes are package constants. The same testbench,
-# without binds and with an empty probe, is built around the netlist and
-# around the RTL as its control.
+# Outside CI. The direct build is synthesized to Yosys's generic cells at the
+# reduced size set of the design package (EPM_SIZE_REDUCED). The same
+# testbench, without binds and with an empty probe, is built around the
+# netlist and around the RTL at the same sizes as its control.
 GATE_DIR      := build/gate
 GATE_NETLIST  := $(GATE_DIR)/epm_direct_top.v
 GATE_MACROS   := syn/macros/fakeregfile_32x46.v syn/macros/fakeregfile_64x64.v \
                  syn/macros/fakeregfile_128x64.v
 GATE_TB       := $(DV_ENV) $(DV_TESTS) dv/tb/epm_tb_dram.sv syn/gate/epm_tb_probe.sv \
                  dv/tb/tb_direct.sv
-GATE_VFLAGS   := --binary --timing --assert -Wall --x-initial unique -j $(JOBS) \
+GATE_DEFINES  := -DEPM_SIZE_REDUCED
+GATE_VFLAGS   := --binary --timing --assert -Wall --x-initial unique -j $(JOBS) $(GATE_DEFINES) \
                  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -Idv/tb --timescale 1ps/1fs \
                  rtl/lint/waivers.vlt syn/gate/netlist.vlt --top-module tb_direct
 GATE_PKGS     := rtl/pkg/epm_pkg.sv rtl/pkg/epm_reg_pkg.sv
@@ -79,7 +80,7 @@ $(GATE_NETLIST): $(GATE_RTL) syn/gate/macro_stubs.sv syn/gate/synth.ys
 	$(YOSYS) -q -l $(GATE_DIR)/synth.log -s syn/gate/synth.ys > /dev/null; status=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \
 	if [ $$status -ne 0 ]; then rm -f $@; echo "gate: synthesis failed after $${seconds}s, see $(GATE_DIR)/synth.log"; exit 1; fi; \
-	echo "gate: netlist $@ ($${seconds}s), $$(awk '$$2 == "cells" {print $$1; exit}' $(GATE_DIR)/stat.txt) cells"
+	echo "gate: netlist $@ ($${seconds}s, $$(grep -o '[0-9.]* MB peak' $(GATE_DIR)/synth.log | tail -1)), $$(awk '$$2 == "cells" {count = $$1} END {print count}' $(GATE_DIR)/stat.txt) cells"
 
 # One build per design, each with the same testbench and flags
 define gate_build_rule
@@ -117,7 +118,7 @@ gate-reset: $(GATE_NETLIST)
 	@if grep -nE '^\s*initial\b' $(GATE_NETLIST) > $(GATE_DIR)/reset/initial.txt; then \
 	  echo "FAIL   gate-reset (the netlist sets initial values, see $(GATE_DIR)/reset/initial.txt)"; exit 1; fi
 	@start=$$(date +%s); \
-	iverilog -g2012 -o $(GATE_DIR)/reset/tb.vvp $(GATE_PKGS) $(GATE_NETLIST) $(GATE_MACROS) \
+	iverilog -g2012 $(GATE_DEFINES) -o $(GATE_DIR)/reset/tb.vvp $(GATE_PKGS) $(GATE_NETLIST) $(GATE_MACROS) \
 	  syn/gate/tb_gate_reset.sv > $(GATE_DIR)/reset/build.log 2>&1 || \
 	  { echo "FAIL   gate-reset (Icarus build failed, see $(GATE_DIR)/reset/build.log)"; exit 1; }; \
 	vvp -n $(GATE_DIR)/reset/tb.vvp > $(GATE_DIR)/reset/run.log 2>&1; \
