@@ -60,7 +60,7 @@ GATE_NETLIST  := $(GATE_DIR)/epm_direct_top.v
 GATE_MACROS   := syn/macros/fakeregfile_32x46.v syn/macros/fakeregfile_64x64.v \
                  syn/macros/fakeregfile_128x64.v
 GATE_TB       := $(DV_ENV) $(DV_TESTS) dv/tb/epm_tb_dram.sv syn/gate/epm_tb_probe.sv \
-                 dv/tb/tb_direct.sv
+                 dv/cover/epm_cover_host.sv dv/tb/tb_direct.sv
 GATE_DEFINES  := -DEPM_SIZE_REDUCED
 GATE_VFLAGS   := --binary --timing --assert -Wall --x-initial unique -j $(JOBS) $(GATE_DEFINES) \
                  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -Idv/tb --timescale 1ps/1fs \
