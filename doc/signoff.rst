@@ -166,7 +166,11 @@ is listed below, oldest first.
    ``gate-netlist``, reduced, one module per     Stopped by hand after 8.5 minutes in ``techmap`` at 8.4 GB
    instance, no width reduction                  and still growing.
    ``gate-netlist``, reduced, as in section 1.2  Netlist written, 2,138,390 cells, 974 s, 7.3 GB peak.
-   ``gate-control``                              No result recorded.
+   ``gate-control``                              Passed. The RTL at the reduced sizes was built in 1,012 s
+                                                 and ran the test in 25 s: 1,600 requests over the four
+                                                 ports, 843 reads and 736 writes checked against the
+                                                 reference model, 1,488 load hints checked, no DDR5 timing
+                                                 violation in 46,542 cycles on any subchannel.
    ``gate-sim``, netlist build                   Stopped by hand after 5.5 minutes at 9.0 GB, still in
                                                  Verilator's elaboration, when the machine had no free
                                                  memory left.
@@ -176,6 +180,12 @@ is listed below, oldest first.
    ``gate-reset``, second run                    Stopped by hand after 7 minutes of compiling at 6.1 GB,
                                                  when the machine had no free memory left.
    ============================================  ==========================================================
+
+The control run shows long read latencies at the reduced sizes (bandwidth-class
+reads 2,383 core cycles on average and at most 43,898), because the write
+watermarks of section 1.1 leave the bus in read mode while reads arrive and the
+writes wait for their age cap. The test checks data and order, not latency, so
+this does not fail it, and no latency figure is taken at the reduced sizes.
 
 A netlist that the simulators can hold needs fewer cells. The timing state of
 the 256 banks is over a quarter of them and is fixed by the DRAM geometry, so
