@@ -182,10 +182,11 @@ is listed below, oldest first.
    ============================================  ==========================================================
 
 The control run shows long read latencies at the reduced sizes (bandwidth-class
-reads 2,383 core cycles on average and at most 43,898), because the write
-watermarks of section 1.1 leave the bus in read mode while reads arrive and the
-writes wait for their age cap. The test checks data and order, not latency, so
-this does not fail it, and no latency figure is taken at the reduced sizes.
+reads 2,383 core cycles on average and at most 43,898). The cause was not
+measured. The write watermarks of section 1.1 and the 4 bandwidth-class reads a
+subchannel may hold are the likely reasons. The test checks data and order, not
+latency, so this does not fail it, and no latency figure is taken at the
+reduced sizes.
 
 A netlist that the simulators can hold needs fewer cells. The timing state of
 the 256 banks is over a quarter of them and is fixed by the DRAM geometry, so
