@@ -174,9 +174,9 @@ is listed below, oldest first.
    ``gate-sim``, netlist build                   Stopped by hand after 5.5 minutes at 9.0 GB, still in
                                                  Verilator's elaboration, when the machine had no free
                                                  memory left.
-   ``gate-reset``, first run                     Icarus's compiler ended by a termination signal from
-                                                 outside the target after 20 minutes at 5.5 GB, before
-                                                 its output was written. The sender was not found.
+   ``gate-reset``, first run                     Icarus's compiler was stopped by hand after 20 minutes
+                                                 at 5.5 GB, before its output was written, because the
+                                                 machine had 160 MB of free memory left.
    ``gate-reset``, second run                    Stopped by hand after 7 minutes of compiling at 6.1 GB,
                                                  when the machine had no free memory left.
    ============================================  ==========================================================
