@@ -309,26 +309,26 @@ module epm_qos
   // ---- Tracker room and outstanding reads ----
   // Grants in the pool read cycle and in stage B are not yet in the free
   // counts, at most one of each per subchannel.
-  logic            [SUBCHANNELS-1:0][1:0] busy_read;
-  logic            [SUBCHANNELS-1:0][1:0] busy_write;
-  logic            [SUBCHANNELS-1:0]      grant_read_sc;
-  logic            [SUBCHANNELS-1:0]      grant_write_sc;
-  logic            [SUBCHANNELS-1:0]      read_ok_lat;
-  logic            [SUBCHANNELS-1:0]      read_ok_bw;
-  logic            [SUBCHANNELS-1:0]      write_ok_lat;
-  logic            [SUBCHANNELS-1:0]      write_ok_bw;
-  logic            [SUBCHANNELS-1:0]      read_ok_lat_nxt;
-  logic            [SUBCHANNELS-1:0]      read_ok_bw_nxt;
-  logic            [SUBCHANNELS-1:0]      write_ok_lat_nxt;
-  logic            [SUBCHANNELS-1:0]      write_ok_bw_nxt;
-  logic            [SUBCHANNELS-1:0]      clear_idle_ok_nxt;
-  logic            [     NHOSTS-1:0][1:0] read_grants;
-  logic            [     NHOSTS-1:0]      below_one;
-  logic            [     NHOSTS-1:0]      below_one_nxt;
-  logic            [     NHOSTS-1:0]      below_two_nxt;
+  logic            [SUBCHANNELS-1:0][        1:0] busy_read;
+  logic            [SUBCHANNELS-1:0][        1:0] busy_write;
+  logic            [SUBCHANNELS-1:0]              grant_read_sc;
+  logic            [SUBCHANNELS-1:0]              grant_write_sc;
+  logic            [SUBCHANNELS-1:0]              read_ok_lat;
+  logic            [SUBCHANNELS-1:0]              read_ok_bw;
+  logic            [SUBCHANNELS-1:0]              write_ok_lat;
+  logic            [SUBCHANNELS-1:0]              write_ok_bw;
+  logic            [SUBCHANNELS-1:0]              read_ok_lat_nxt;
+  logic            [SUBCHANNELS-1:0]              read_ok_bw_nxt;
+  logic            [SUBCHANNELS-1:0]              write_ok_lat_nxt;
+  logic            [SUBCHANNELS-1:0]              write_ok_bw_nxt;
+  logic            [SUBCHANNELS-1:0]              clear_idle_ok_nxt;
+  logic            [     NHOSTS-1:0][        1:0] read_grants;
+  logic            [     NHOSTS-1:0]              below_one;
+  logic            [     NHOSTS-1:0]              below_one_nxt;
+  logic            [     NHOSTS-1:0]              below_two_nxt;
   logic            [     NHOSTS-1:0][LIMIT_W-1:0] read_limit;
-  epm_retire_evt_t [    RETIRES-1:0]      retire;
-  epm_retire_evt_t [            3:0]      kill_retire;
+  epm_retire_evt_t [    RETIRES-1:0]              retire;
+  epm_retire_evt_t [            3:0]              kill_retire;
 
   assign retire = {kill_retire, i_trk_retire, i_port_retire};
 
@@ -517,6 +517,7 @@ module epm_qos
       .o_scrub_ready    (o_scrub_ready),
       .i_scrub_fetch    (scrub_fetch),
       .i_scrub_pop      (scrub_pop),
+      .i_bypass         (bypass_go),
       .i_clear_min_rate (clear_min_rate_r),
       .i_scrub_min_rate (scrub_min_rate_r),
       .o_clear_req      (clear_req),
@@ -589,14 +590,13 @@ module epm_qos
   assign park_grant = granted[QUEUES-1:0] & park_ready;
   assign pop        = (granted[QUEUES-1:0] & ~park_ready) | park_take;
 
-  logic                            unit_empty;
-  logic         [      NLANES-1:0] bypass_ok;
-  logic         [      NLANES-1:0] bypass_lat;
-  logic         [      NLANES-1:0] bypass_pick;
-  logic                            bypass_go;
-  logic         [LANE_INDEX_W-1:0] unused_bypass_index;
-  epm_dec_req_t                    bypass_req;
-  logic         [HOST_INDEX_W-1:0] bypass_host;
+  logic                    unit_empty;
+  logic [      NLANES-1:0] bypass_ok;
+  logic [      NLANES-1:0] bypass_lat;
+  logic [      NLANES-1:0] bypass_pick;
+  logic                    bypass_go;
+  logic [LANE_INDEX_W-1:0] unused_bypass_index;
+  logic [      NLANES-1:0] bypass_spend;
 
   epm_qos_fetch #(
       .NLANES    (NLANES),
@@ -618,8 +618,8 @@ module epm_qos
       .i_grant_slot   (grant_slot),
       .i_grant_sc     (grant_sc),
       .i_grant_write  (grant_write),
-      .i_bypass_go    (bypass_go),
-      .i_bypass_req   (bypass_req),
+      .i_bypass_valid (bypass_stage),
+      .i_bypass_req   (bypass_stage_req),
       .i_clear_req    (clear_req),
       .i_scrub_req    (scrub_req),
       .i_scrub_data   (scrub_data),
@@ -650,6 +650,15 @@ module epm_qos
   // reads take this path, because writes have no latency target and would need
   // a line register. An idle unit has no request vector set, so stage A grants
   // nothing in a bypass cycle.
+  //
+  // The bypass is counted against its host's read limit and tokens one cycle
+  // late, from the registers below, to keep the arrival inputs off the
+  // look-ahead compares. Stage A grants no host request in that cycle either,
+  // because the unit was idle, but the room and limit registers do not yet
+  // show the bypass. So no bypass follows a bypass directly, and the scrub is
+  // not presented in the cycle after a bypass.
+  logic                    bypass_stage;
+  logic [HOST_INDEX_W-1:0] bypass_stage_host;
 
   assign unit_empty = (&pool_empty) && (park_valid == '0) && clear_empty && scrub_empty &&
       (fetch_valid == '0);
@@ -661,8 +670,8 @@ module epm_qos
 
       host = int'(arrive_req[lane].host);
       lat = (arrive_req[lane].cls == CLASS_LAT);
-      bypass_ok[lane] = unit_empty && i_req_valid[lane] && !arrive_req[lane].is_write &&
-          !lane_flush[lane] && (host < NHOSTS) &&
+      bypass_ok[lane] = unit_empty && !bypass_stage && i_req_valid[lane] &&
+          !arrive_req[lane].is_write && !lane_flush[lane] && (host < NHOSTS) &&
           (lat ? read_ok_lat[arrive_req[lane].sc] : read_ok_bw[arrive_req[lane].sc]) &&
           below_one[host] && (lat || in_profile[host] || !cap_mode_r[host]);
       bypass_lat[lane] = bypass_ok[lane] && lat;
@@ -689,17 +698,49 @@ module epm_qos
       .o_valid(bypass_go)
   );
 
-  assign bypass      = bypass_pick;
-  assign bypass_host = bypass_req.host[HOST_INDEX_W-1:0];
+  assign bypass = bypass_pick;
 
   always_comb begin
-    bypass_req = '0;
     for (int lane = 0; lane < NLANES; lane++) begin
-      if (bypass_pick[lane]) begin
-        bypass_req = arrive_req[lane];
+      bypass_spend[lane] = (arrive_req[lane].cls == CLASS_BW) &&
+          in_profile[arrive_req[lane].host[HOST_INDEX_W-1:0]];
+    end
+  end
+
+  // Every lane's request is registered as it comes, and the pick selects one
+  // after the register, so the pick drives only a few flops.
+  epm_dec_req_t [NLANES-1:0] lane_req_r;
+  logic         [NLANES-1:0] bypass_pick_r;
+  logic                      bypass_spend_r;
+  epm_dec_req_t              bypass_stage_req;
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < NLANES; lane++) begin
+      if (i_req_valid[lane]) begin
+        lane_req_r[lane] <= arrive_req[lane];
       end
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bypass_pick_r  <= '0;
+      bypass_spend_r <= 1'b0;
+    end else begin
+      bypass_pick_r  <= bypass_pick;
+      bypass_spend_r <= (bypass_pick & bypass_spend) != '0;
+    end
+  end
+
+  always_comb begin
+    bypass_stage_req = '0;
+    for (int lane = 0; lane < NLANES; lane++) begin
+      bypass_stage_req = bypass_stage_req | (bypass_pick_r[lane] ? lane_req_r[lane] : '0);
+    end
+  end
+
+  assign bypass_stage      = (bypass_pick_r != '0);
+  assign bypass_stage_host = bypass_stage_req.host[HOST_INDEX_W-1:0];
 
   // ---- Host and subchannel accounting ----
   always_comb begin
@@ -713,13 +754,15 @@ module epm_qos
         consume[q>>1] = 1'b1;
       end
     end
-    if (bypass_go) begin
-      read_grants[bypass_host] = read_grants[bypass_host] + 2'd1;
-      if ((bypass_req.cls == CLASS_BW) && in_profile[bypass_host]) begin
-        consume[bypass_host] = 1'b1;
+    if (bypass_stage) begin
+      read_grants[bypass_stage_host] = read_grants[bypass_stage_host] + 2'd1;
+      if (bypass_spend_r) begin
+        consume[bypass_stage_host] = 1'b1;
       end
     end
 
+    // A bypassed read is in stage B one cycle after it arrived, and counted
+    // there with the busy entries
     grant_read_sc  = '0;
     grant_write_sc = '0;
     for (int k = 0; k < 2; k++) begin
@@ -727,9 +770,6 @@ module epm_qos
         grant_read_sc[grant_sc[k]]  = !grant_write[k];
         grant_write_sc[grant_sc[k]] = grant_write[k];
       end
-    end
-    if (bypass_go) begin
-      grant_read_sc[bypass_req.sc] = 1'b1;
     end
   end
 
@@ -767,15 +807,20 @@ module epm_qos
 
     a_adm_read_entry :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_adm_valid[k] && !o_adm_req[k].is_write && $stable(rsv_read_r) && $past($stable(rsv_read_r))
-      |-> i_free_read[o_adm_req[k].sc] > (ENTRY_W + 1)'(adm_lat[k] ? 0 : rsv_read_r))
+      o_adm_valid[k] && !o_adm_req[k].is_write && $stable(
+        rsv_read_r
+    ) && $past(
+        $stable(rsv_read_r)
+    ) |-> i_free_read[o_adm_req[k].sc] > (ENTRY_W + 1)'(adm_lat[k] ? 0 : rsv_read_r))
     else $error("epm_qos: read admitted without a free read entry");
 
     a_adm_write_entry :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_adm_valid[k] && o_adm_req[k].is_write && $stable(rsv_write_r) &&
-        $past($stable(rsv_write_r))
-      |-> i_free_write[o_adm_req[k].sc] > (ENTRY_W + 1)'(adm_lat[k] ? 0 : rsv_write_r))
+      o_adm_valid[k] && o_adm_req[k].is_write && $stable(
+        rsv_write_r
+    ) && $past(
+        $stable(rsv_write_r)
+    ) |-> i_free_write[o_adm_req[k].sc] > (ENTRY_W + 1)'(adm_lat[k] ? 0 : rsv_write_r))
     else $error("epm_qos: write admitted without a free write entry");
 
     a_credit_host_grant :
@@ -860,6 +905,16 @@ module epm_qos
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     bypass_go |-> unit_empty && grant_valid == '0)
   else $error("epm_qos: bypass while the unit holds requests");
+
+  // The late count of a bypass relies on no host grant in the next cycle
+  a_bypass_counted_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    bypass_stage |-> grant_valid == '0 || !grant_is_queue[0] && !(grant_valid[1] && grant_is_queue[1]))
+  else $error("epm_qos: host grant in the cycle after a bypass");
+
+  a_bypass_no_scrub :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bypass_stage |-> !granted[SCRUB_REQ])
+  else $error("epm_qos: scrub granted in the cycle after a bypass");
 `endif
 
 endmodule

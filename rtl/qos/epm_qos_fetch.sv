@@ -31,8 +31,8 @@ module epm_qos_fetch
     input logic [1:0][   SC_W-1:0] i_grant_sc,
     input logic [1:0]              i_grant_write,
 
-    // Empty bypass
-    input logic         i_bypass_go,
+    // Empty bypass, in its stage B cycle
+    input logic         i_bypass_valid,
     input epm_dec_req_t i_bypass_req,
 
     // Background heads
@@ -41,12 +41,12 @@ module epm_qos_fetch
     input epm_line_t    i_scrub_data,
 
     // Pool headers, write data and slot release
-    input  epm_dec_req_t [NPOOLS-1:0][POOL_SLOTS-1:0]                  i_header,
-    output logic         [NLANES-1:0]                                  o_rd_en,
-    output logic         [NLANES-1:0][BANK_SLOT_W-1:0]                 o_rd_index,
-    input  epm_line_t    [NLANES-1:0]                                  i_rd_data,
-    output logic         [NPOOLS-1:0][            1:0]                 o_release_valid,
-    output logic         [       1:0][     SLOT_W-1:0]                 o_release_slot,
+    input  epm_dec_req_t [NPOOLS-1:0][ POOL_SLOTS-1:0] i_header,
+    output logic         [NLANES-1:0]                  o_rd_en,
+    output logic         [NLANES-1:0][BANK_SLOT_W-1:0] o_rd_index,
+    input  epm_line_t    [NLANES-1:0]                  i_rd_data,
+    output logic         [NPOOLS-1:0][            1:0] o_release_valid,
+    output logic         [       1:0][     SLOT_W-1:0] o_release_slot,
 
     // Grants on their way to the tracker
     output logic [1:0]           o_fetch_valid,
@@ -195,16 +195,6 @@ module epm_qos_fetch
       adm_source_r <= '0;
       adm_lane_r   <= '0;
       credit_r     <= '0;
-    end else if (i_bypass_go) begin
-      adm_valid_r       <= 2'b01;
-      adm_req_r         <= {epm_dec_req_t'('0), i_bypass_req};
-      adm_source_r      <= {DATA_ZERO, DATA_ZERO};
-      adm_lane_r        <= '0;
-      credit_r[0].valid <= 1'b1;
-      credit_r[0].lane  <= i_bypass_req.lane;
-      credit_r[0].host  <= i_bypass_req.host;
-      credit_r[0].cls   <= i_bypass_req.cls;
-      credit_r[1]       <= '0;
     end else begin
       for (int k = 0; k < 2; k++) begin
         adm_valid_r[k] <= fetch_valid_r[k] && !fetch_kill[k];
@@ -222,19 +212,43 @@ module epm_qos_fetch
     end
   end
 
+  // ---- Bypassed read ----
+  // The bypass enters stage B in place 0 from its own arrival register. No
+  // grant is fetched in the cycle before, so both stage B registers are empty.
+  logic            [1:0]      stage_valid;
+  epm_dec_req_t    [1:0]      stage_req;
+  logic            [1:0][1:0] stage_source;
+  epm_credit_evt_t [1:0]      stage_credit;
+
+  always_comb begin
+    stage_valid  = adm_valid_r;
+    stage_req    = adm_req_r;
+    stage_source = adm_source_r;
+    stage_credit = credit_r;
+    if (i_bypass_valid) begin
+      stage_valid[0]        = 1'b1;
+      stage_req[0]          = i_bypass_req;
+      stage_source[0]       = DATA_ZERO;
+      stage_credit[0].valid = 1'b1;
+      stage_credit[0].lane  = i_bypass_req.lane;
+      stage_credit[0].host  = i_bypass_req.host;
+      stage_credit[0].cls   = i_bypass_req.cls;
+    end
+  end
+
   logic [1:0] adm_kill;
 
-  assign o_scrub_pop = (adm_valid_r[0] && (adm_source_r[0] == DATA_SCRUB)) ||
-      (adm_valid_r[1] && (adm_source_r[1] == DATA_SCRUB));
+  assign o_scrub_pop = (stage_valid[0] && (stage_source[0] == DATA_SCRUB)) ||
+      (stage_valid[1] && (stage_source[1] == DATA_SCRUB));
 
   for (genvar k = 0; k < 2; k++) begin : g_stage_b
-    assign adm_kill[k] = adm_valid_r[k] && (adm_req_r[k].source == SRC_HOST) &&
-        i_lane_flush[adm_req_r[k].lane[LANE_INDEX_W-1:0]];
-    assign o_adm_valid[k] = adm_valid_r[k] && !adm_kill[k];
-    assign o_adm_req[k] = adm_req_r[k];
+    assign adm_kill[k] = stage_valid[k] && (stage_req[k].source == SRC_HOST) &&
+        i_lane_flush[stage_req[k].lane[LANE_INDEX_W-1:0]];
+    assign o_adm_valid[k] = stage_valid[k] && !adm_kill[k];
+    assign o_adm_req[k] = stage_req[k];
 
     always_comb begin
-      case (adm_source_r[k])
+      case (stage_source[k])
         DATA_POOL:  o_adm_data[k] = i_rd_data[adm_lane_r[k]];
         DATA_SCRUB: o_adm_data[k] = i_scrub_data;
         default:    o_adm_data[k] = '0;
@@ -242,15 +256,16 @@ module epm_qos_fetch
     end
 
     always_comb begin
-      o_credit_evt[k]       = credit_r[k];
-      o_credit_evt[k].valid = credit_r[k].valid && !i_lane_flush[credit_r[k].lane[LANE_INDEX_W-1:0]];
+      o_credit_evt[k] = stage_credit[k];
+      o_credit_evt[k].valid = stage_credit[k].valid &&
+          !i_lane_flush[stage_credit[k].lane[LANE_INDEX_W-1:0]];
     end
 
     // A host read dropped by a lane flush after its grant retires here
     assign o_kill_retire[k].valid   = fetch_kill[k] && !fetch_write_r[k];
     assign o_kill_retire[k].host    = epm_host_t'(fetch_queue_r[k][QUEUE_W-1:1]);
-    assign o_kill_retire[k+2].valid = adm_kill[k] && !adm_req_r[k].is_write;
-    assign o_kill_retire[k+2].host  = adm_req_r[k].host;
+    assign o_kill_retire[k+2].valid = adm_kill[k] && !stage_req[k].is_write;
+    assign o_kill_retire[k+2].host  = stage_req[k].host;
   end
 
   // ---- Pipeline state ----
@@ -260,13 +275,17 @@ module epm_qos_fetch
   assign o_scrub_fetch = (fetch_valid_r & fetch_scrub_r) != '0;
 
   for (genvar k = 0; k < 2; k++) begin : g_stage
-    assign o_stage_valid[k] = adm_valid_r[k];
-    assign o_stage_sc[k]    = adm_req_r[k].sc;
-    assign o_stage_write[k] = adm_req_r[k].is_write;
+    assign o_stage_valid[k] = stage_valid[k];
+    assign o_stage_sc[k]    = stage_req[k].sc;
+    assign o_stage_write[k] = stage_req[k].is_write;
   end
 
   // ---- Assertions ----
 `ifndef SYNTHESIS
+  a_bypass_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bypass_valid |-> adm_valid_r == '0)
+  else $error("epm_qos: bypass meets a fetched grant in stage B");
+
   a_one_pool_write_per_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     &(fetch_valid_r & fetch_queue_grant_r & fetch_write_r) |-> fetch_lane[0] != fetch_lane[1])

@@ -50,8 +50,8 @@ module epm_qos_pool
     output logic [QUEUES-1:0]             o_next_write,
     output logic [QUEUES-1:0]             o_next_hold,
     output logic [QUEUES-1:0]             o_next_same,
-    output logic                           o_empty,
-    input  logic [QUEUES-1:0]              i_pop,
+    output logic                          o_empty,
+    input  logic [QUEUES-1:0]             i_pop,
 
     // Slot headers and release
     output epm_dec_req_t [POOL_SLOTS-1:0]             o_header,
@@ -112,23 +112,60 @@ module epm_qos_pool
   end
 
   // ---- Arrivals ----
-  logic [LANES-1:0]              arrive;
-  logic [LANES-1:0][ SLOT_W-1:0] arrive_slot;
-  logic [LANES-1:0][QUEUE_W-1:0] arrive_queue;
-  logic [LANES-1:0]              arrive_hold;
+  // Every arrival takes its entry, header and data line in its own cycle,
+  // whether or not it bypasses, so nothing here waits for the bypass decision.
+  // The queue link follows a cycle later from the arrival register, and an
+  // entry taken by a bypassed read is freed then.
+  logic [LANES-1:0]              take;
+  logic [LANES-1:0][ SLOT_W-1:0] take_slot;
+  logic [LANES-1:0][QUEUE_W-1:0] take_queue;
+  logic [LANES-1:0]              take_hold;
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_arrive
-    assign arrive[lane] = i_req_valid[lane] && !i_bypass[lane] && !i_flush;
-    assign arrive_slot[lane] = SLOT_W'(lane * BANK_SLOTS) | SLOT_W'(arrive_index[lane]);
-    assign arrive_hold[lane] = i_req[lane].is_write && i_req[lane].uncleared &&
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_take
+    assign take[lane] = i_req_valid[lane] && !i_flush;
+    assign take_slot[lane] = SLOT_W'(lane * BANK_SLOTS) | SLOT_W'(arrive_index[lane]);
+    assign take_hold[lane] = i_req[lane].is_write && i_req[lane].uncleared &&
         (i_req[lane].source == SRC_HOST);
 
     if (HOSTS > 1) begin : g_many_hosts
-      assign arrive_queue[lane] = {i_req[lane].host, i_req[lane].cls};
+      assign take_queue[lane] = {i_req[lane].host, i_req[lane].cls};
     end else begin : g_one_host
-      assign arrive_queue[lane] = i_req[lane].cls;
+      assign take_queue[lane] = i_req[lane].cls;
     end
   end
+
+  // ---- Arrival register ----
+  logic          [LANES-1:0]              arrival_r;
+  logic          [LANES-1:0]              bypassed_r;
+  logic          [LANES-1:0][ SLOT_W-1:0] arrive_slot;
+  logic          [LANES-1:0][QUEUE_W-1:0] arrive_queue;
+  epm_qos_head_t [LANES-1:0]              arrive_head;
+  logic          [LANES-1:0]              arrive;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      arrival_r    <= '0;
+      bypassed_r   <= '0;
+      arrive_slot  <= '0;
+      arrive_queue <= '0;
+      arrive_head  <= '0;
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        arrival_r[lane]         <= take[lane] && !i_bypass[lane];
+        bypassed_r[lane]        <= take[lane] && i_bypass[lane];
+        arrive_slot[lane]       <= take_slot[lane];
+        arrive_queue[lane]      <= take_queue[lane];
+        arrive_head[lane].valid <= 1'b1;
+        arrive_head[lane].slot  <= take_slot[lane];
+        arrive_head[lane].sc    <= i_req[lane].sc;
+        arrive_head[lane].write <= i_req[lane].is_write;
+        arrive_head[lane].hold  <= take_hold[lane];
+        arrive_head[lane].same  <= i_req[lane].same_line;
+      end
+    end
+  end
+
+  assign arrive = arrival_r & ~{LANES{i_flush}};
 
   // ---- Free list update ----
   function automatic logic [BANK_SLOT_W-1:0] entry_of(logic [SLOT_W-1:0] slot);
@@ -140,8 +177,11 @@ module epm_qos_pool
   always_comb begin
     free_nxt = free_r;
     for (int lane = 0; lane < LANES; lane++) begin
-      if (arrive[lane]) begin
+      if (take[lane]) begin
         free_nxt[arrive_index[lane]] = 1'b0;
+      end
+      if (bypassed_r[lane]) begin
+        free_nxt[entry_of(arrive_slot[lane])] = 1'b1;
       end
     end
     for (int k = 0; k < 2; k++) begin
@@ -173,7 +213,7 @@ module epm_qos_pool
       end
     end
     for (int lane = 0; lane < LANES; lane++) begin
-      if (arrive[lane]) begin
+      if (take[lane]) begin
         header_r[arrive_index[lane]] <= i_req[lane];
       end
     end
@@ -186,26 +226,18 @@ module epm_qos_pool
   // ---- Links ----
   // Each entry holds the summary of the slot queued behind it, so a pop loads
   // the next head summary without a second lookup.
-  epm_qos_head_t                 link_r      [BANK_SLOTS];
-  logic          [ LANES-1:0]    link_we;
-  logic          [ LANES-1:0][SLOT_W-1:0] link_addr;
-  epm_qos_head_t [ LANES-1:0]    arrive_head;
-  epm_qos_head_t [QUEUES-1:0]    head_r;
-  logic          [QUEUES-1:0][SLOT_W-1:0] tail_r;
+  epm_qos_head_t                           link_r     [BANK_SLOTS];
+  logic          [ LANES-1:0]              link_we;
+  logic          [ LANES-1:0][ SLOT_W-1:0] link_addr;
+  epm_qos_head_t [QUEUES-1:0]              head_r;
+  logic          [QUEUES-1:0][ SLOT_W-1:0] tail_r;
   logic          [QUEUES-1:0][COUNT_W-1:0] count_r;
-
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_arrive_head
-    assign arrive_head[lane].valid = 1'b1;
-    assign arrive_head[lane].slot  = arrive_slot[lane];
-    assign arrive_head[lane].sc    = i_req[lane].sc;
-    assign arrive_head[lane].write = i_req[lane].is_write;
-    assign arrive_head[lane].hold  = arrive_hold[lane];
-    assign arrive_head[lane].same  = i_req[lane].same_line;
-  end
+  logic          [QUEUES-1:0]              occupied_r;
+  logic          [QUEUES-1:0]              several_r;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      link_we[lane]   = arrive[lane] && (count_r[arrive_queue[lane]] != '0);
+      link_we[lane]   = arrive[lane] && occupied_r[arrive_queue[lane]];
       link_addr[lane] = tail_r[arrive_queue[lane]];
       for (int earlier = 0; earlier < lane; earlier++) begin
         if (arrive[earlier] && (arrive_queue[earlier] == arrive_queue[lane])) begin
@@ -226,7 +258,8 @@ module epm_qos_pool
 
   // ---- Queues ----
   // Both possible heads of the next cycle are formed here, so that admission
-  // only selects one with its grant.
+  // only selects one with its grant. Whether a queue holds one entry or more
+  // is kept in flags, so no count add lies on the way to the request vectors.
   epm_qos_head_t [QUEUES-1:0]              keep;
   epm_qos_head_t [QUEUES-1:0]              next;
   epm_qos_head_t [QUEUES-1:0]              head_nxt;
@@ -234,13 +267,15 @@ module epm_qos_pool
   logic          [QUEUES-1:0][COUNT_W-1:0] count_keep;
   logic          [QUEUES-1:0][COUNT_W-1:0] count_next;
   logic          [QUEUES-1:0][COUNT_W-1:0] count_nxt;
+  logic          [QUEUES-1:0]              occupied_nxt;
+  logic          [QUEUES-1:0]              several_nxt;
   logic          [QUEUES-1:0]              pop;
 
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
-      logic          first_found;
-      epm_qos_head_t first;
-      logic [1:0]    pushes;
+      logic                first_found;
+      epm_qos_head_t       first;
+      logic          [1:0] pushes;
 
       first_found = 1'b0;
       first       = '0;
@@ -258,37 +293,45 @@ module epm_qos_pool
         end
       end
 
-      count_keep[q] = count_r[q] + COUNT_W'(pushes);
-      count_next[q] = count_keep[q] - COUNT_W'(1);
+      count_keep[q]   = count_r[q] + COUNT_W'(pushes);
+      count_next[q]   = count_keep[q] - COUNT_W'(1);
 
-      keep[q] = (count_r[q] == '0) ? first : head_r[q];
-      next[q] = (count_r[q] <= COUNT_W'(1)) ? first : link_r[entry_of(head_r[q].slot)];
-      keep[q].valid = !i_flush && (count_keep[q] != '0);
-      next[q].valid = !i_flush && (count_r[q] != '0) && (count_next[q] != '0);
+      keep[q]         = occupied_r[q] ? head_r[q] : first;
+      next[q]         = several_r[q] ? link_r[entry_of(head_r[q].slot)] : first;
+      keep[q].valid   = !i_flush && (occupied_r[q] || first_found);
+      next[q].valid   = !i_flush && occupied_r[q] && (several_r[q] || first_found);
 
-      pop[q]         = i_pop[q] && (count_r[q] != '0);
-      head_nxt[q]    = pop[q] ? next[q] : keep[q];
-      count_nxt[q]   = pop[q] ? count_next[q] : count_keep[q];
+      pop[q]          = i_pop[q] && occupied_r[q];
+      head_nxt[q]     = pop[q] ? next[q] : keep[q];
+      count_nxt[q]    = pop[q] ? count_next[q] : count_keep[q];
+      occupied_nxt[q] = pop[q] ? (count_keep[q] > COUNT_W'(1)) : (count_keep[q] != '0);
+      several_nxt[q]  = pop[q] ? (count_keep[q] > COUNT_W'(2)) : (count_keep[q] > COUNT_W'(1));
       if (i_flush) begin
-        count_nxt[q] = '0;
+        count_nxt[q]    = '0;
+        occupied_nxt[q] = 1'b0;
+        several_nxt[q]  = 1'b0;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      head_r  <= '0;
-      tail_r  <= '0;
-      count_r <= '0;
+      head_r     <= '0;
+      tail_r     <= '0;
+      count_r    <= '0;
+      occupied_r <= '0;
+      several_r  <= '0;
     end else begin
-      head_r  <= head_nxt;
-      tail_r  <= tail_nxt;
-      count_r <= count_nxt;
+      head_r     <= head_nxt;
+      tail_r     <= tail_nxt;
+      count_r    <= count_nxt;
+      occupied_r <= occupied_nxt;
+      several_r  <= several_nxt;
     end
   end
 
   for (genvar q = 0; q < QUEUES; q++) begin : g_head
-    assign o_head_valid[q] = (count_r[q] != '0);
+    assign o_head_valid[q] = occupied_r[q];
     assign o_head_slot[q]  = head_r[q].slot;
     assign o_head_sc[q]    = head_r[q].sc;
     assign o_head_write[q] = head_r[q].write;
@@ -309,7 +352,7 @@ module epm_qos_pool
   end
 
   assign o_count = count_r;
-  assign o_empty = (o_head_valid == '0);
+  assign o_empty = (occupied_r == '0) && (arrival_r == '0);
 
   // ---- Write data ----
   for (genvar lane = 0; lane < LANES; lane++) begin : g_data
@@ -318,7 +361,7 @@ module epm_qos_pool
         .DEPTH(BANK_SLOTS)
     ) u_data (
         .i_clk    (i_clk),
-        .i_wr_en  (arrive[lane]),
+        .i_wr_en  (take[lane]),
         .i_wr_addr(arrive_index[lane]),
         .i_wr_data(i_req_data[lane]),
         .i_rd_en  (i_rd_en[lane]),
@@ -342,14 +385,20 @@ module epm_qos_pool
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_checks
     a_slot_available :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) arrive[lane] |-> arrive_found[lane])
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) take[lane] |-> arrive_found[lane])
     else $error("epm_qos_pool: arrival on lane %0d with the pool full", lane);
+
+    a_bypass_entry_used :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) bypassed_r[lane] |-> !free_r[entry_of(
+        arrive_slot[lane]
+    )])
+    else $error("epm_qos_pool: bypassed entry of lane %0d already free", lane);
   end
 
   if (LANES > 1) begin : g_pair_checks
     a_arrivals_distinct :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      &arrive |-> arrive_index[0] != arrive_index[1])
+      &take |-> arrive_index[0] != arrive_index[1])
     else $error("epm_qos_pool: two arrivals for the last free entry, credits exceed the pool");
   end
 
@@ -361,6 +410,11 @@ module epm_qos_pool
     a_count_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r[q]) <= BANK_SLOTS)
     else $error("epm_qos_pool: queue %0d count beyond the pool", q);
+
+    a_count_flags :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      occupied_r[q] == (count_r[q] != '0) && several_r[q] == (count_r[q] > COUNT_W'(1)))
+    else $error("epm_qos_pool: queue %0d occupancy flags differ from its count", q);
   end
 
   for (genvar k = 0; k < 2; k++) begin : g_release_checks

@@ -52,19 +52,20 @@ module epm_qos_request
     input logic [     NHOSTS-1:0] i_cap_mode,
 
     // Background sources
-    input  logic         i_clr_valid,
-    input  epm_dec_req_t i_clr_req,
-    input  logic         i_clr_demand,
-    input  logic         i_clr_demand_busy,
-    output logic         o_clr_ready,
-    input  logic         i_scrub_valid,
-    input  epm_dec_req_t i_scrub_req,
-    input  epm_line_t    i_scrub_data,
-    output logic         o_scrub_ready,
-    input  logic         i_scrub_fetch,
-    input  logic         i_scrub_pop,
-    input  logic [ 15:0] i_clear_min_rate,
-    input  logic [ 15:0] i_scrub_min_rate,
+    input  logic                i_clr_valid,
+    input  epm_dec_req_t        i_clr_req,
+    input  logic                i_clr_demand,
+    input  logic                i_clr_demand_busy,
+    output logic                o_clr_ready,
+    input  logic                i_scrub_valid,
+    input  epm_dec_req_t        i_scrub_req,
+    input  epm_line_t           i_scrub_data,
+    output logic                o_scrub_ready,
+    input  logic                i_scrub_fetch,
+    input  logic                i_scrub_pop,
+    input  logic                i_bypass,
+    input  logic         [15:0] i_clear_min_rate,
+    input  logic         [15:0] i_scrub_min_rate,
 
     // Background heads and their use
     output epm_dec_req_t o_clear_req,
@@ -169,11 +170,11 @@ module epm_qos_request
   logic [    QUEUES-1:0]              sel_write;
 
   for (genvar q = 0; q < QUEUES; q++) begin : g_select
-    assign sel_valid[q]   = pres_valid[q][i_granted[q]];
-    assign sel_write[q]   = pres_write[q][i_granted[q]];
-    assign sc_nxt[q]      = pres_sc[q][i_granted[q]];
-    assign slot_nxt[q]    = pres_slot[q][i_granted[q]];
-    assign write_nxt[q]   = sel_write[q];
+    assign sel_valid[q]      = pres_valid[q][i_granted[q]];
+    assign sel_write[q]      = pres_write[q][i_granted[q]];
+    assign sc_nxt[q]         = pres_sc[q][i_granted[q]];
+    assign slot_nxt[q]       = pres_slot[q][i_granted[q]];
+    assign write_nxt[q]      = sel_write[q];
     assign pool_write_nxt[q] = sel_write[q];
 
     if (SWITCHED) begin : g_switched
@@ -214,22 +215,22 @@ module epm_qos_request
   localparam int CLEAR_W = $bits(epm_dec_req_t) + 1;
   localparam int SCRUB_W = $bits(epm_dec_req_t) + LINE_BITS;
 
-  logic                       clear_push;
-  logic                       clear_full;
-  logic         [CLEAR_W-1:0] clear_head;
-  logic                       clear_head_demand;
-  logic                       clear_keep_valid;
-  logic         [CLEAR_W-1:0] clear_keep;
-  logic                       clear_next_valid;
-  logic         [CLEAR_W-1:0] clear_next;
-  logic         [        2:0] clear_demands_r;
-  logic                       scrub_push;
-  logic                       scrub_full;
-  logic         [SCRUB_W-1:0] scrub_head;
-  logic                       scrub_keep_valid;
-  logic         [SCRUB_W-1:0] scrub_keep;
-  logic                       scrub_next_valid;
-  logic         [SCRUB_W-1:0] scrub_next;
+  logic               clear_push;
+  logic               clear_full;
+  logic [CLEAR_W-1:0] clear_head;
+  logic               clear_head_demand;
+  logic               clear_keep_valid;
+  logic [CLEAR_W-1:0] clear_keep;
+  logic               clear_next_valid;
+  logic [CLEAR_W-1:0] clear_next;
+  logic [        2:0] clear_demands_r;
+  logic               scrub_push;
+  logic               scrub_full;
+  logic [SCRUB_W-1:0] scrub_head;
+  logic               scrub_keep_valid;
+  logic [SCRUB_W-1:0] scrub_keep;
+  logic               scrub_next_valid;
+  logic [SCRUB_W-1:0] scrub_next;
 
   assign o_clr_ready   = !clear_full;
   assign clear_push    = i_clr_valid && !clear_full;
@@ -282,7 +283,7 @@ module epm_qos_request
   logic [2:0] demands_nxt;
 
   assign demands_keep = clear_demands_r + 3'(clear_push && i_clr_demand);
-  assign demands_nxt = demands_keep - 3'(i_granted[CLEAR_REQ] && clear_head_demand);
+  assign demands_nxt  = demands_keep - 3'(i_granted[CLEAR_REQ] && clear_head_demand);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -305,8 +306,8 @@ module epm_qos_request
   assign rate_granted = {i_granted[SCRUB_REQ], i_granted[CLEAR_REQ]};
 
   for (genvar source = 0; source < 2; source++) begin : g_rate
-    logic [RATE_ACC_W:0]   gained;
-    logic [RATE_ACC_W:0]   paid;
+    logic [  RATE_ACC_W:0] gained;
+    logic [  RATE_ACC_W:0] paid;
     logic [RATE_ACC_W-1:0] acc_kept;
     logic [RATE_ACC_W-1:0] acc_paid;
 
@@ -330,7 +331,9 @@ module epm_qos_request
   end
 
   // ---- Background requests ----
-  // A scrub entry leaves its queue at stage B, so only one is in flight
+  // A scrub entry leaves its queue at stage B, so only one is in flight. A
+  // bypass is not yet in the room registers of the next cycle, so the scrub
+  // sits that cycle out.
   // Only the subchannel and direction of the next heads are needed
   /* verilator lint_off UNUSEDSIGNAL */
   epm_dec_req_t clear_nxt_req;
@@ -366,11 +369,11 @@ module epm_qos_request
       level_nxt[CLEAR_REQ] = LEVEL_CLEAR;
     end
 
-    sc_nxt[SCRUB_REQ]         = scrub_nxt_req.sc;
-    write_nxt[SCRUB_REQ]      = scrub_nxt_req.is_write;
+    sc_nxt[SCRUB_REQ] = scrub_nxt_req.sc;
+    write_nxt[SCRUB_REQ] = scrub_nxt_req.is_write;
     pool_write_nxt[SCRUB_REQ] = 1'b0;
-    lane_nxt[SCRUB_REQ]       = '0;
-    valid_nxt[SCRUB_REQ] = scrub_nxt_valid && !scrub_busy_nxt &&
+    lane_nxt[SCRUB_REQ] = '0;
+    valid_nxt[SCRUB_REQ] = scrub_nxt_valid && !scrub_busy_nxt && !i_bypass &&
         (scrub_nxt_req.is_write ? i_write_ok_bw[scrub_nxt_req.sc] :
                                   i_read_ok_bw[scrub_nxt_req.sc]);
     level_nxt[SCRUB_REQ] = behind_nxt[1] ? LEVEL_RAISED : LEVEL_SCRUB;

@@ -465,6 +465,9 @@ module tb_epm_qos #(
     return count;
   endfunction
 
+  // Arrival to stage B of a request that goes through the pool
+  localparam int POOL_PATH_CYCLES = 4;
+
   // Reservations seen by stage A. Its grant comes two cycles before stage B
   // and uses the settings of the cycle before the grant, because they pass a
   // register in the unit.
@@ -820,7 +823,8 @@ module tb_epm_qos #(
 
     // ---- Idle path ----
     // A read reaching an idle unit is in stage B the next cycle. A write, or a
-    // second read of the same cycle, takes stage A and the pool read.
+    // second read of the same cycle, takes the arrival register, stage A and
+    // the pool read.
     note_phase("idle path");
     retire_min = 2;
     retire_max = 10;
@@ -841,14 +845,15 @@ module tb_epm_qos #(
            rng.range(0, SC - 1));
       wait_cycles(12);
     end
-    if (count_delays(3) != 20) fail("idle writes did not take three cycles");
+    if (count_delays(POOL_PATH_CYCLES) != 20)
+      fail($sformatf("idle writes did not take %0d cycles", POOL_PATH_CYCLES));
     first_grant_delay.delete();
     for (int i = 0; i < 20; i++) begin
       shot(0, 0, CLASS_LAT, 1'b0, 0);
       shot(1, 1, CLASS_LAT, 1'b0, 1);
       wait_cycles(12);
     end
-    if (count_delays(1) != 20 || count_delays(3) != 20)
+    if (count_delays(1) != 20 || count_delays(POOL_PATH_CYCLES) != 20)
       fail($sformatf("two idle reads: expected one bypass and one stage A: %p", first_grant_delay));
     first_grant_delay.delete();
 
@@ -906,7 +911,7 @@ module tb_epm_qos #(
     end
     if (lat_delays.size() != 50) fail("latency reads lost behind the bandwidth backlog");
     foreach (lat_delays[i]) begin
-      if (lat_delays[i] != 3)
+      if (lat_delays[i] != POOL_PATH_CYCLES)
         fail($sformatf("latency read took %0d cycles behind a backlog", lat_delays[i]));
     end
     host_bw_only = '0;
