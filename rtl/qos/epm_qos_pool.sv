@@ -351,7 +351,17 @@ module epm_qos_pool
     assign o_next_same[q]  = next[q].same;
   end
 
-  assign o_count = count_r;
+  // The load hint counts a request from the cycle after it reaches the pool,
+  // so the arrival register is counted with its queue.
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      o_count[q] = count_r[q];
+      for (int lane = 0; lane < LANES; lane++) begin
+        o_count[q] = o_count[q] + COUNT_W'(arrival_r[lane] && (int'(arrive_queue[lane]) == q));
+      end
+    end
+  end
+
   assign o_empty = (occupied_r == '0) && (arrival_r == '0);
 
   // ---- Write data ----
