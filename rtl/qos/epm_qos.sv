@@ -109,10 +109,14 @@ module epm_qos
   end
 
   // ---- Arrivals ----
-  logic         [NLANES-1:0] lane_flush;
-  epm_dec_req_t [NLANES-1:0] arrive_req;
-  epm_dec_req_t [NLANES-1:0] pool_req;
-  logic         [NLANES-1:0] bypass;
+  logic         [      NLANES-1:0] lane_flush;
+  epm_dec_req_t [      NLANES-1:0] arrive_req;
+  epm_dec_req_t [      NLANES-1:0] pool_req;
+  logic         [      NLANES-1:0] bypass;
+  logic                            bypass_go;
+  logic                            bypass_stage;
+  logic         [HOST_INDEX_W-1:0] bypass_stage_host;
+  epm_dec_req_t                    bypass_stage_req;
 
   for (genvar lane = 0; lane < NLANES; lane++) begin : g_arrive
     assign lane_flush[lane] = SWITCHED ? (|i_lane_flush) : i_lane_flush[lane];
@@ -449,22 +453,23 @@ module epm_qos
   );
 
   // ---- Request vectors ----
-  logic         [REQUESTERS-1:0]              granted;
-  logic         [REQUESTERS-1:0]              req_valid;
-  logic         [REQUESTERS-1:0][   SC_W-1:0] req_sc;
-  logic         [REQUESTERS-1:0][LEVEL_W-1:0] req_level;
-  logic         [REQUESTERS-1:0]              req_write;
-  logic         [REQUESTERS-1:0]              req_pool_write;
-  logic         [REQUESTERS-1:0][ LANE_W-1:0] req_lane;
-  logic         [    QUEUES-1:0][ SLOT_W-1:0] req_slot;
-  logic                                       scrub_fetch;
-  logic                                       scrub_pop;
-  epm_dec_req_t                               clear_req;
-  logic                                       clear_empty;
-  epm_dec_req_t                               scrub_req;
-  epm_line_t                                  scrub_data;
-  logic                                       scrub_empty;
-  logic         [    NHOSTS-1:0]              cap_mode_nxt;
+  logic         [REQUESTERS-1:0]                  granted;
+  logic         [REQUESTERS-1:0]                  req_valid;
+  logic         [REQUESTERS-1:0][SUBCHANNELS-1:0] req_ask;
+  logic         [REQUESTERS-1:0][     LEVELS-1:0] req_rank;
+  logic         [REQUESTERS-1:0][       SC_W-1:0] req_sc;
+  logic         [REQUESTERS-1:0]                  req_write;
+  logic         [REQUESTERS-1:0]                  req_pool_write;
+  logic         [REQUESTERS-1:0][     LANE_W-1:0] req_lane;
+  logic         [    QUEUES-1:0][     SLOT_W-1:0] req_slot;
+  logic                                           scrub_fetch;
+  logic                                           scrub_pop;
+  epm_dec_req_t                                   clear_req;
+  logic                                           clear_empty;
+  epm_dec_req_t                                   scrub_req;
+  epm_line_t                                      scrub_data;
+  logic                                           scrub_empty;
+  logic         [    NHOSTS-1:0]                  cap_mode_nxt;
 
   for (genvar host = 0; host < NHOSTS; host++) begin : g_cap_mode
     assign cap_mode_nxt[host] = i_qos_host[host].cap_mode;
@@ -474,6 +479,7 @@ module epm_qos
       .NHOSTS  (NHOSTS),
       .SWITCHED(SWITCHED),
       .SLOT_W  (SLOT_W),
+      .LEVELS  (LEVELS),
       .LEVEL_W (LEVEL_W)
   ) u_request (
       .i_clk            (i_clk),
@@ -526,8 +532,9 @@ module epm_qos
       .o_scrub_data     (scrub_data),
       .o_scrub_empty    (scrub_empty),
       .o_valid          (req_valid),
+      .o_ask            (req_ask),
+      .o_rank           (req_rank),
       .o_sc             (req_sc),
-      .o_level          (req_level),
       .o_write          (req_write),
       .o_pool_write     (req_pool_write),
       .o_lane           (req_lane),
@@ -545,8 +552,9 @@ module epm_qos
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_valid      (req_valid),
+      .i_ask        (req_ask),
+      .i_rank       (req_rank),
       .i_sc         (req_sc),
-      .i_level      (req_level),
       .i_pool_write (req_pool_write),
       .i_lane       (req_lane),
       .o_grant      (grant),
@@ -594,7 +602,6 @@ module epm_qos
   logic [      NLANES-1:0] bypass_ok;
   logic [      NLANES-1:0] bypass_lat;
   logic [      NLANES-1:0] bypass_pick;
-  logic                    bypass_go;
   logic [LANE_INDEX_W-1:0] unused_bypass_index;
   logic [      NLANES-1:0] bypass_spend;
 
@@ -657,8 +664,6 @@ module epm_qos
   // because the unit was idle, but the room and limit registers do not yet
   // show the bypass. So no bypass follows a bypass directly, and the scrub is
   // not presented in the cycle after a bypass.
-  logic                    bypass_stage;
-  logic [HOST_INDEX_W-1:0] bypass_stage_host;
 
   assign unit_empty = (&pool_empty) && (park_valid == '0) && clear_empty && scrub_empty &&
       (fetch_valid == '0);
@@ -712,7 +717,6 @@ module epm_qos
   epm_dec_req_t [NLANES-1:0] lane_req_r;
   logic         [NLANES-1:0] bypass_pick_r;
   logic                      bypass_spend_r;
-  epm_dec_req_t              bypass_stage_req;
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < NLANES; lane++) begin
@@ -765,10 +769,10 @@ module epm_qos
     // there with the busy entries
     grant_read_sc  = '0;
     grant_write_sc = '0;
-    for (int k = 0; k < 2; k++) begin
-      if (grant_valid[k]) begin
-        grant_read_sc[grant_sc[k]]  = !grant_write[k];
-        grant_write_sc[grant_sc[k]] = grant_write[k];
+    for (int r = 0; r < REQUESTERS; r++) begin
+      if (granted[r]) begin
+        grant_read_sc  = grant_read_sc | (req_write[r] ? '0 : req_ask[r]);
+        grant_write_sc = grant_write_sc | (req_write[r] ? req_ask[r] : '0);
       end
     end
   end

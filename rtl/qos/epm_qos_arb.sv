@@ -13,11 +13,12 @@ module epm_qos_arb
     input logic i_rst_n,
 
     // Requester summaries
-    input logic [REQUESTERS-1:0]              i_valid,
-    input logic [REQUESTERS-1:0][   SC_W-1:0] i_sc,
-    input logic [REQUESTERS-1:0][LEVEL_W-1:0] i_level,
-    input logic [REQUESTERS-1:0]              i_pool_write,
-    input logic [REQUESTERS-1:0][ LANE_W-1:0] i_lane,
+    input logic [REQUESTERS-1:0]                  i_valid,
+    input logic [REQUESTERS-1:0][SUBCHANNELS-1:0] i_ask,
+    input logic [REQUESTERS-1:0][     LEVELS-1:0] i_rank,
+    input logic [REQUESTERS-1:0][       SC_W-1:0] i_sc,
+    input logic [REQUESTERS-1:0]                  i_pool_write,
+    input logic [REQUESTERS-1:0][     LANE_W-1:0] i_lane,
 
     // Grants, different subchannels
     output logic [1:0][REQUESTERS-1:0] o_grant,
@@ -50,7 +51,7 @@ module epm_qos_arb
     always_comb begin
       for (int level = 0; level < LEVELS; level++) begin
         for (int r = 0; r < REQUESTERS; r++) begin
-          by_level[level][r] = i_valid[r] && (int'(i_sc[r]) == sc) && (int'(i_level[r]) == level);
+          by_level[level][r] = i_ask[r][sc] && i_rank[r][level];
         end
         level_any[level] = (by_level[level] != '0);
       end

@@ -8,6 +8,7 @@ module epm_qos_request
     parameter  int NHOSTS     = 4,
     parameter  bit SWITCHED   = 1'b0,
     parameter  int SLOT_W     = 5,
+    parameter  int LEVELS     = 7,
     parameter  int LEVEL_W    = 3,
     localparam int QUEUES     = 2 * NHOSTS,
     localparam int REQUESTERS = QUEUES + 2
@@ -75,13 +76,14 @@ module epm_qos_request
     output logic         o_scrub_empty,
 
     // Request vectors
-    output logic [REQUESTERS-1:0]              o_valid,
-    output logic [REQUESTERS-1:0][   SC_W-1:0] o_sc,
-    output logic [REQUESTERS-1:0][LEVEL_W-1:0] o_level,
-    output logic [REQUESTERS-1:0]              o_write,
-    output logic [REQUESTERS-1:0]              o_pool_write,
-    output logic [REQUESTERS-1:0][ LANE_W-1:0] o_lane,
-    output logic [    QUEUES-1:0][ SLOT_W-1:0] o_slot
+    output logic [REQUESTERS-1:0]                  o_valid,
+    output logic [REQUESTERS-1:0][SUBCHANNELS-1:0] o_ask,
+    output logic [REQUESTERS-1:0][     LEVELS-1:0] o_rank,
+    output logic [REQUESTERS-1:0][       SC_W-1:0] o_sc,
+    output logic [REQUESTERS-1:0]                  o_write,
+    output logic [REQUESTERS-1:0]                  o_pool_write,
+    output logic [REQUESTERS-1:0][     LANE_W-1:0] o_lane,
+    output logic [    QUEUES-1:0][     SLOT_W-1:0] o_slot
 );
 
   localparam int CLEAR_REQ = QUEUES;
@@ -380,6 +382,32 @@ module epm_qos_request
   end
 
   // ---- Vector registers ----
+  // The subchannel and rank are also kept one-hot, with the valid bit folded
+  // into the subchannel, so the arbiter starts from plain AND terms.
+  logic [REQUESTERS-1:0][SUBCHANNELS-1:0] ask_r;
+  logic [REQUESTERS-1:0][     LEVELS-1:0] rank_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ask_r <= '0;
+      for (int r = 0; r < REQUESTERS; r++) begin
+        rank_r[r] <= LEVELS'(1);
+      end
+    end else begin
+      for (int r = 0; r < REQUESTERS; r++) begin
+        for (int sc = 0; sc < SUBCHANNELS; sc++) begin
+          ask_r[r][sc] <= valid_nxt[r] && (int'(sc_nxt[r]) == sc);
+        end
+        for (int level = 0; level < LEVELS; level++) begin
+          rank_r[r][level] <= (int'(level_nxt[r]) == level);
+        end
+      end
+    end
+  end
+
+  assign o_ask  = ask_r;
+  assign o_rank = rank_r;
+
   logic [REQUESTERS-1:0]              valid_r;
   logic [REQUESTERS-1:0][   SC_W-1:0] sc_r;
   logic [REQUESTERS-1:0][LEVEL_W-1:0] level_r;
@@ -410,7 +438,6 @@ module epm_qos_request
 
   assign o_valid      = valid_r;
   assign o_sc         = sc_r;
-  assign o_level      = level_r;
   assign o_write      = write_r;
   assign o_pool_write = pool_write_r;
   assign o_lane       = lane_r;
@@ -426,6 +453,14 @@ module epm_qos_request
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_granted[SCRUB_REQ] |-> !i_scrub_fetch && !i_scrub_pop)
   else $error("epm_qos_request: second scrub entry granted while one is in flight");
+
+  for (genvar r = 0; r < REQUESTERS; r++) begin : g_vector_checks
+    a_ask_matches :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ask_r[r] == (valid_r[r] ? (SUBCHANNELS)'(1) << sc_r[r] : '0) &&
+        rank_r[r] == (LEVELS)'(1) << level_r[r])
+    else $error("epm_qos_request: one-hot vector of requester %0d differs", r);
+  end
 
   a_demands_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) clear_demands_r <= 3'd4)
