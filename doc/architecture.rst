@@ -121,9 +121,26 @@ grant the pool read, the credit return and stage B each take a register stage of
 their own. A grant whose port is flushed in the grant cycle or the cycle after is
 dropped in the pool read cycle, with no credit and no stage B.
 
+An arriving request takes its pool entry, header and data line in its own cycle,
+and is linked into its queue from an arrival register in the next cycle, so a
+request that waits in the pool reaches stage B four cycles after it arrives. The
+queue heads and the request vectors are therefore formed from registers alone.
+The load hint counts the arrival register with its queue. Whether a queue holds
+one entry or more is kept in flags beside its count, so no count add lies before
+a request vector.
+
 The empty bypass reads only registers of the unit (the room of the current cycle,
 the read budget, the token profile and the empty flags) besides the arriving
-request, so the idle path keeps one admission cycle.
+request, so the idle path keeps one admission cycle. Every lane's request is
+registered as it arrives, and the bypass pick selects one of these registers into
+stage B. The entry a bypassed read took is freed from the arrival register. The
+bypass is counted against its host's read limit and tokens in its stage B cycle
+rather than in its arrival cycle, which keeps the arriving request off the
+look-ahead compares. Stage A grants no host request in that cycle, because the
+unit was idle in the cycle before, but the room and read-limit registers do not
+yet show the bypass. So no bypass directly follows another, and neither the scrub
+nor the clear on idle capacity is presented for the cycle after a bypass. A second idle read that arrives in that
+cycle takes the pool path.
 
 Each queue has one park. A host write to an uncleared region leaves its queue head
 for the park, keeping its pool slot, and raises the demand clear of its region. A

@@ -919,6 +919,11 @@ module epm_qos
   a_bypass_no_scrub :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bypass_stage |-> !granted[SCRUB_REQ])
   else $error("epm_qos: scrub granted in the cycle after a bypass");
+
+  a_bypass_no_idle_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    bypass_stage && granted[CLEAR_REQ] |-> req_rank[CLEAR_REQ] != LEVELS'(1 << 5))
+  else $error("epm_qos: clear granted on idle capacity in the cycle after a bypass");
 `endif
 
 endmodule

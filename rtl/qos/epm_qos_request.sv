@@ -335,7 +335,7 @@ module epm_qos_request
   // ---- Background requests ----
   // A scrub entry leaves its queue at stage B, so only one is in flight. A
   // bypass is not yet in the room registers of the next cycle, so the scrub
-  // sits that cycle out.
+  // and the clear on idle capacity sit that cycle out.
   // Only the subchannel and direction of the next heads are needed
   /* verilator lint_off UNUSEDSIGNAL */
   epm_dec_req_t clear_nxt_req;
@@ -367,7 +367,7 @@ module epm_qos_request
       valid_nxt[CLEAR_REQ] = clear_nxt_valid && i_write_ok_bw[clear_nxt_req.sc];
       level_nxt[CLEAR_REQ] = LEVEL_RAISED;
     end else begin
-      valid_nxt[CLEAR_REQ] = clear_nxt_valid && i_clear_idle_ok[clear_nxt_req.sc];
+      valid_nxt[CLEAR_REQ] = clear_nxt_valid && i_clear_idle_ok[clear_nxt_req.sc] && !i_bypass;
       level_nxt[CLEAR_REQ] = LEVEL_CLEAR;
     end
 
