@@ -137,30 +137,30 @@ module epm_qos_pool
   // ---- Arrival register ----
   logic          [LANES-1:0]              arrival_r;
   logic          [LANES-1:0]              bypassed_r;
-  logic          [LANES-1:0][ SLOT_W-1:0] arrive_slot;
-  logic          [LANES-1:0][QUEUE_W-1:0] arrive_queue;
-  epm_qos_head_t [LANES-1:0]              arrive_head;
+  logic          [LANES-1:0][ SLOT_W-1:0] arrive_slot_r;
+  logic          [LANES-1:0][QUEUE_W-1:0] arrive_queue_r;
+  epm_qos_head_t [LANES-1:0]              arrive_head_r;
   logic          [LANES-1:0]              arrive;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       arrival_r    <= '0;
       bypassed_r   <= '0;
-      arrive_slot  <= '0;
-      arrive_queue <= '0;
-      arrive_head  <= '0;
+      arrive_slot_r  <= '0;
+      arrive_queue_r <= '0;
+      arrive_head_r  <= '0;
     end else begin
       for (int lane = 0; lane < LANES; lane++) begin
-        arrival_r[lane]         <= take[lane] && !i_bypass[lane];
-        bypassed_r[lane]        <= take[lane] && i_bypass[lane];
-        arrive_slot[lane]       <= take_slot[lane];
-        arrive_queue[lane]      <= take_queue[lane];
-        arrive_head[lane].valid <= 1'b1;
-        arrive_head[lane].slot  <= take_slot[lane];
-        arrive_head[lane].sc    <= i_req[lane].sc;
-        arrive_head[lane].write <= i_req[lane].is_write;
-        arrive_head[lane].hold  <= take_hold[lane];
-        arrive_head[lane].same  <= i_req[lane].same_line;
+        arrival_r[lane]           <= take[lane] && !i_bypass[lane];
+        bypassed_r[lane]          <= take[lane] && i_bypass[lane];
+        arrive_slot_r[lane]       <= take_slot[lane];
+        arrive_queue_r[lane]      <= take_queue[lane];
+        arrive_head_r[lane].valid <= 1'b1;
+        arrive_head_r[lane].slot  <= take_slot[lane];
+        arrive_head_r[lane].sc    <= i_req[lane].sc;
+        arrive_head_r[lane].write <= i_req[lane].is_write;
+        arrive_head_r[lane].hold  <= take_hold[lane];
+        arrive_head_r[lane].same  <= i_req[lane].same_line;
       end
     end
   end
@@ -181,7 +181,7 @@ module epm_qos_pool
         free_nxt[arrive_index[lane]] = 1'b0;
       end
       if (bypassed_r[lane]) begin
-        free_nxt[entry_of(arrive_slot[lane])] = 1'b1;
+        free_nxt[entry_of(arrive_slot_r[lane])] = 1'b1;
       end
     end
     for (int k = 0; k < 2; k++) begin
@@ -237,12 +237,12 @@ module epm_qos_pool
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      link_we[lane]   = arrive[lane] && occupied_r[arrive_queue[lane]];
-      link_addr[lane] = tail_r[arrive_queue[lane]];
+      link_we[lane]   = arrive[lane] && occupied_r[arrive_queue_r[lane]];
+      link_addr[lane] = tail_r[arrive_queue_r[lane]];
       for (int earlier = 0; earlier < lane; earlier++) begin
-        if (arrive[earlier] && (arrive_queue[earlier] == arrive_queue[lane])) begin
+        if (arrive[earlier] && (arrive_queue_r[earlier] == arrive_queue_r[lane])) begin
           link_we[lane]   = 1'b1;
-          link_addr[lane] = arrive_slot[earlier];
+          link_addr[lane] = arrive_slot_r[earlier];
         end
       end
     end
@@ -251,7 +251,7 @@ module epm_qos_pool
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       if (link_we[lane]) begin
-        link_r[entry_of(link_addr[lane])] <= arrive_head[lane];
+        link_r[entry_of(link_addr[lane])] <= arrive_head_r[lane];
       end
     end
   end
@@ -283,12 +283,12 @@ module epm_qos_pool
       tail_nxt[q] = tail_r[q];
 
       for (int lane = 0; lane < LANES; lane++) begin
-        if (arrive[lane] && (int'(arrive_queue[lane]) == q)) begin
+        if (arrive[lane] && (int'(arrive_queue_r[lane]) == q)) begin
           if (!first_found) begin
             first_found = 1'b1;
-            first       = arrive_head[lane];
+            first       = arrive_head_r[lane];
           end
-          tail_nxt[q] = arrive_slot[lane];
+          tail_nxt[q] = arrive_slot_r[lane];
           pushes      = pushes + 2'd1;
         end
       end
@@ -357,7 +357,7 @@ module epm_qos_pool
     for (int q = 0; q < QUEUES; q++) begin
       o_count[q] = count_r[q];
       for (int lane = 0; lane < LANES; lane++) begin
-        o_count[q] = o_count[q] + COUNT_W'(arrival_r[lane] && (int'(arrive_queue[lane]) == q));
+        o_count[q] = o_count[q] + COUNT_W'(arrival_r[lane] && (int'(arrive_queue_r[lane]) == q));
       end
     end
   end
@@ -400,7 +400,7 @@ module epm_qos_pool
 
     a_bypass_entry_used :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) bypassed_r[lane] |-> !free_r[entry_of(
-        arrive_slot[lane]
+        arrive_slot_r[lane]
     )])
     else $error("epm_qos_pool: bypassed entry of lane %0d already free", lane);
   end
