@@ -171,6 +171,7 @@ module epm_qos
   logic         [QUEUES-1:0]                  next_hold;
   logic         [QUEUES-1:0]                  next_same;
   logic         [QUEUES-1:0]                  pop;
+  logic         [QUEUES-1:0]                  bypass_pop;
   logic         [NPOOLS-1:0]                  pool_empty;
   logic         [NPOOLS-1:0]                  pool_flush;
   epm_dec_req_t [NPOOLS-1:0][ POOL_SLOTS-1:0] pool_header;
@@ -220,6 +221,7 @@ module epm_qos
         .o_next_same    (next_same[QB+:POOL_QUEUES]),
         .o_empty        (pool_empty[pool]),
         .i_pop          (pop[QB+:POOL_QUEUES]),
+        .o_bypass_pop   (bypass_pop[QB+:POOL_QUEUES]),
         .o_header       (pool_header[pool]),
         .i_release_valid(release_valid[pool]),
         .i_release_slot (release_slot),
@@ -454,6 +456,7 @@ module epm_qos
 
   // ---- Request vectors ----
   logic         [REQUESTERS-1:0]                  granted;
+  logic         [REQUESTERS-1:0]                  taken;
   logic         [REQUESTERS-1:0]                  req_valid;
   logic         [REQUESTERS-1:0][SUBCHANNELS-1:0] req_ask;
   logic         [REQUESTERS-1:0][     LEVELS-1:0] req_rank;
@@ -484,7 +487,7 @@ module epm_qos
   ) u_request (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_granted        (granted),
+      .i_granted        (taken),
       .i_keep_valid     (keep_valid),
       .i_keep_slot      (keep_slot),
       .i_keep_sc        (keep_sc),
@@ -595,6 +598,9 @@ module epm_qos
     end
   end
 
+  // A bypassed read leaves its queue in the cycle after its arrival, in which
+  // stage A grants nothing
+  assign taken      = {granted[REQUESTERS-1:QUEUES], granted[QUEUES-1:0] | bypass_pop};
   assign park_grant = granted[QUEUES-1:0] & park_ready;
   assign pop        = (granted[QUEUES-1:0] & ~park_ready) | park_take;
 
@@ -658,12 +664,13 @@ module epm_qos
   // a line register. An idle unit has no request vector set, so stage A grants
   // nothing in a bypass cycle.
   //
-  // The bypass is counted against its host's read limit and tokens one cycle
-  // late, from the registers below, to keep the arrival inputs off the
-  // look-ahead compares. Stage A grants no host request in that cycle either,
-  // because the unit was idle, but the room and limit registers do not yet
-  // show the bypass. So no bypass follows a bypass directly, and the scrub is
-  // not presented in the cycle after a bypass.
+  // The bypassed read also joins its queue, as every arrival does, so the
+  // bypass decision stays off the pool and the look-ahead compares. It leaves
+  // the queue in the next cycle. It is counted against its host's read limit
+  // and tokens in that cycle too, and the request vectors of that cycle are
+  // all cleared, because their room and limit registers do not yet show the
+  // bypass. So no bypass follows a bypass directly, and a request arriving
+  // with a bypassed read waits one cycle more.
 
   assign unit_empty = (&pool_empty) && (park_valid == '0) && clear_empty && scrub_empty &&
       (fetch_valid == '0);
@@ -910,20 +917,16 @@ module epm_qos
     bypass_go |-> unit_empty && grant_valid == '0)
   else $error("epm_qos: bypass while the unit holds requests");
 
-  // The late count of a bypass relies on no host grant in the next cycle
+  // The late count of a bypass relies on no grant in the next cycle
   a_bypass_counted_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    bypass_stage |-> grant_valid == '0 || !grant_is_queue[0] && !(grant_valid[1] && grant_is_queue[1]))
-  else $error("epm_qos: host grant in the cycle after a bypass");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bypass_stage |-> grant_valid == '0)
+  else $error("epm_qos: grant in the cycle after a bypass");
 
-  a_bypass_no_scrub :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bypass_stage |-> !granted[SCRUB_REQ])
-  else $error("epm_qos: scrub granted in the cycle after a bypass");
-
-  a_bypass_no_idle_clear :
+  a_bypass_pop_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    bypass_stage && granted[CLEAR_REQ] |-> req_rank[CLEAR_REQ] != LEVELS'(1 << 5))
-  else $error("epm_qos: clear granted on idle capacity in the cycle after a bypass");
+    (bypass_pop & (granted[QUEUES-1:0] | park_ready | park_take)) == '0)
+  else $error("epm_qos: bypassed read leaves a queue that is also granted");
 `endif
+
 
 endmodule

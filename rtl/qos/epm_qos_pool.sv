@@ -52,6 +52,7 @@ module epm_qos_pool
     output logic [QUEUES-1:0]             o_next_same,
     output logic                          o_empty,
     input  logic [QUEUES-1:0]             i_pop,
+    output logic [QUEUES-1:0]             o_bypass_pop,
 
     // Slot headers and release
     output epm_dec_req_t [POOL_SLOTS-1:0]             o_header,
@@ -112,20 +113,25 @@ module epm_qos_pool
   end
 
   // ---- Arrivals ----
-  // Every arrival takes its entry, header and data line in its own cycle,
-  // whether or not it bypasses, so nothing here waits for the bypass decision.
-  // The queue link follows a cycle later from the arrival register, and an
-  // entry taken by a bypassed read is freed then.
-  logic [LANES-1:0]              take;
-  logic [LANES-1:0][ SLOT_W-1:0] take_slot;
-  logic [LANES-1:0][QUEUE_W-1:0] take_queue;
-  logic [LANES-1:0]              take_hold;
+  // Every arrival takes its entry, header and data line and joins its queue in
+  // its own cycle, whether or not it bypasses, so nothing here waits for the
+  // bypass decision. A bypassed read leaves its queue and frees its entry in
+  // the next cycle, from the registers below.
+  logic          [LANES-1:0]              take;
+  logic          [LANES-1:0][ SLOT_W-1:0] take_slot;
+  logic          [LANES-1:0][QUEUE_W-1:0] take_queue;
+  epm_qos_head_t [LANES-1:0]              take_head;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_take
     assign take[lane] = i_req_valid[lane] && !i_flush;
     assign take_slot[lane] = SLOT_W'(lane * BANK_SLOTS) | SLOT_W'(arrive_index[lane]);
-    assign take_hold[lane] = i_req[lane].is_write && i_req[lane].uncleared &&
+    assign take_head[lane].valid = 1'b1;
+    assign take_head[lane].slot = take_slot[lane];
+    assign take_head[lane].sc = i_req[lane].sc;
+    assign take_head[lane].write = i_req[lane].is_write;
+    assign take_head[lane].hold = i_req[lane].is_write && i_req[lane].uncleared &&
         (i_req[lane].source == SRC_HOST);
+    assign take_head[lane].same = i_req[lane].same_line;
 
     if (HOSTS > 1) begin : g_many_hosts
       assign take_queue[lane] = {i_req[lane].host, i_req[lane].cls};
@@ -134,38 +140,35 @@ module epm_qos_pool
     end
   end
 
-  // ---- Arrival register ----
-  logic          [LANES-1:0]              arrival_r;
-  logic          [LANES-1:0]              bypassed_r;
-  logic          [LANES-1:0][ SLOT_W-1:0] arrive_slot_r;
-  logic          [LANES-1:0][QUEUE_W-1:0] arrive_queue_r;
-  epm_qos_head_t [LANES-1:0]              arrive_head_r;
-  logic          [LANES-1:0]              arrive;
+  // ---- Bypassed reads ----
+  logic [ LANES-1:0]              bypassed_r;
+  logic [ LANES-1:0][ SLOT_W-1:0] bypass_slot_r;
+  logic [ LANES-1:0][QUEUE_W-1:0] bypass_queue_r;
+  logic [QUEUES-1:0]              bypass_pop;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      arrival_r    <= '0;
-      bypassed_r   <= '0;
-      arrive_slot_r  <= '0;
-      arrive_queue_r <= '0;
-      arrive_head_r  <= '0;
+      bypassed_r     <= '0;
+      bypass_slot_r  <= '0;
+      bypass_queue_r <= '0;
     end else begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        arrival_r[lane]           <= take[lane] && !i_bypass[lane];
-        bypassed_r[lane]          <= take[lane] && i_bypass[lane];
-        arrive_slot_r[lane]       <= take_slot[lane];
-        arrive_queue_r[lane]      <= take_queue[lane];
-        arrive_head_r[lane].valid <= 1'b1;
-        arrive_head_r[lane].slot  <= take_slot[lane];
-        arrive_head_r[lane].sc    <= i_req[lane].sc;
-        arrive_head_r[lane].write <= i_req[lane].is_write;
-        arrive_head_r[lane].hold  <= take_hold[lane];
-        arrive_head_r[lane].same  <= i_req[lane].same_line;
+      bypassed_r     <= take & i_bypass;
+      bypass_slot_r  <= take_slot;
+      bypass_queue_r <= take_queue;
+    end
+  end
+
+  // The unit was idle when the read bypassed, so it is the head of its queue
+  always_comb begin
+    bypass_pop = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (bypassed_r[lane]) begin
+        bypass_pop[bypass_queue_r[lane]] = 1'b1;
       end
     end
   end
 
-  assign arrive = arrival_r & ~{LANES{i_flush}};
+  assign o_bypass_pop = bypass_pop;
 
   // ---- Free list update ----
   function automatic logic [BANK_SLOT_W-1:0] entry_of(logic [SLOT_W-1:0] slot);
@@ -181,7 +184,7 @@ module epm_qos_pool
         free_nxt[arrive_index[lane]] = 1'b0;
       end
       if (bypassed_r[lane]) begin
-        free_nxt[entry_of(arrive_slot_r[lane])] = 1'b1;
+        free_nxt[entry_of(bypass_slot_r[lane])] = 1'b1;
       end
     end
     for (int k = 0; k < 2; k++) begin
@@ -237,12 +240,12 @@ module epm_qos_pool
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      link_we[lane]   = arrive[lane] && occupied_r[arrive_queue_r[lane]];
-      link_addr[lane] = tail_r[arrive_queue_r[lane]];
+      link_we[lane]   = take[lane] && occupied_r[take_queue[lane]];
+      link_addr[lane] = tail_r[take_queue[lane]];
       for (int earlier = 0; earlier < lane; earlier++) begin
-        if (arrive[earlier] && (arrive_queue_r[earlier] == arrive_queue_r[lane])) begin
+        if (take[earlier] && (take_queue[earlier] == take_queue[lane])) begin
           link_we[lane]   = 1'b1;
-          link_addr[lane] = arrive_slot_r[earlier];
+          link_addr[lane] = take_slot[earlier];
         end
       end
     end
@@ -251,7 +254,7 @@ module epm_qos_pool
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       if (link_we[lane]) begin
-        link_r[entry_of(link_addr[lane])] <= arrive_head_r[lane];
+        link_r[entry_of(link_addr[lane])] <= take_head[lane];
       end
     end
   end
@@ -283,12 +286,12 @@ module epm_qos_pool
       tail_nxt[q] = tail_r[q];
 
       for (int lane = 0; lane < LANES; lane++) begin
-        if (arrive[lane] && (int'(arrive_queue_r[lane]) == q)) begin
+        if (take[lane] && (int'(take_queue[lane]) == q)) begin
           if (!first_found) begin
             first_found = 1'b1;
-            first       = arrive_head_r[lane];
+            first       = take_head[lane];
           end
-          tail_nxt[q] = arrive_slot_r[lane];
+          tail_nxt[q] = take_slot[lane];
           pushes      = pushes + 2'd1;
         end
       end
@@ -301,7 +304,7 @@ module epm_qos_pool
       keep[q].valid   = !i_flush && (occupied_r[q] || first_found);
       next[q].valid   = !i_flush && occupied_r[q] && (several_r[q] || first_found);
 
-      pop[q]          = i_pop[q] && occupied_r[q];
+      pop[q]          = (i_pop[q] || bypass_pop[q]) && occupied_r[q];
       head_nxt[q]     = pop[q] ? next[q] : keep[q];
       count_nxt[q]    = pop[q] ? count_next[q] : count_keep[q];
       occupied_nxt[q] = pop[q] ? (count_keep[q] > COUNT_W'(1)) : (count_keep[q] != '0);
@@ -351,18 +354,12 @@ module epm_qos_pool
     assign o_next_same[q]  = next[q].same;
   end
 
-  // The load hint counts a request from the cycle after it reaches the pool,
-  // so the arrival register is counted with its queue.
-  always_comb begin
-    for (int q = 0; q < QUEUES; q++) begin
-      o_count[q] = count_r[q];
-      for (int lane = 0; lane < LANES; lane++) begin
-        o_count[q] = o_count[q] + COUNT_W'(arrival_r[lane] && (int'(arrive_queue_r[lane]) == q));
-      end
-    end
+  // A bypassed read is never counted by the load hint
+  for (genvar q = 0; q < QUEUES; q++) begin : g_count
+    assign o_count[q] = count_r[q] - COUNT_W'(bypass_pop[q]);
   end
 
-  assign o_empty = (occupied_r == '0) && (arrival_r == '0);
+  assign o_empty = (occupied_r == '0);
 
   // ---- Write data ----
   for (genvar lane = 0; lane < LANES; lane++) begin : g_data
@@ -400,9 +397,15 @@ module epm_qos_pool
 
     a_bypass_entry_used :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) bypassed_r[lane] |-> !free_r[entry_of(
-        arrive_slot_r[lane]
+        bypass_slot_r[lane]
     )])
     else $error("epm_qos_pool: bypassed entry of lane %0d already free", lane);
+
+    a_bypass_at_head :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      bypassed_r[lane] && !i_flush |-> occupied_r[bypass_queue_r[lane]] &&
+        head_r[bypass_queue_r[lane]].slot == bypass_slot_r[lane] && !i_pop[bypass_queue_r[lane]])
+    else $error("epm_qos_pool: bypassed read of lane %0d is not alone at its queue head", lane);
   end
 
   if (LANES > 1) begin : g_pair_checks

@@ -16,8 +16,11 @@ module epm_qos_request
     input logic i_clk,
     input logic i_rst_n,
 
-    // This cycle's grants
+    // This cycle's grants, and the queue a bypassed read leaves
     input logic [REQUESTERS-1:0] i_granted,
+
+    // Empty bypass in this cycle
+    input logic i_bypass,
 
     // Queue heads of the next cycle, kept or popped
     input logic [QUEUES-1:0]             i_keep_valid,
@@ -64,7 +67,6 @@ module epm_qos_request
     output logic                o_scrub_ready,
     input  logic                i_scrub_fetch,
     input  logic                i_scrub_pop,
-    input  logic                i_bypass,
     input  logic         [15:0] i_clear_min_rate,
     input  logic         [15:0] i_scrub_min_rate,
 
@@ -333,9 +335,7 @@ module epm_qos_request
   end
 
   // ---- Background requests ----
-  // A scrub entry leaves its queue at stage B, so only one is in flight. A
-  // bypass is not yet in the room registers of the next cycle, so the scrub
-  // and the clear on idle capacity sit that cycle out.
+  // A scrub entry leaves its queue at stage B, so only one is in flight
   // Only the subchannel and direction of the next heads are needed
   /* verilator lint_off UNUSEDSIGNAL */
   epm_dec_req_t clear_nxt_req;
@@ -367,7 +367,7 @@ module epm_qos_request
       valid_nxt[CLEAR_REQ] = clear_nxt_valid && i_write_ok_bw[clear_nxt_req.sc];
       level_nxt[CLEAR_REQ] = LEVEL_RAISED;
     end else begin
-      valid_nxt[CLEAR_REQ] = clear_nxt_valid && i_clear_idle_ok[clear_nxt_req.sc] && !i_bypass;
+      valid_nxt[CLEAR_REQ] = clear_nxt_valid && i_clear_idle_ok[clear_nxt_req.sc];
       level_nxt[CLEAR_REQ] = LEVEL_CLEAR;
     end
 
@@ -375,13 +375,19 @@ module epm_qos_request
     write_nxt[SCRUB_REQ] = scrub_nxt_req.is_write;
     pool_write_nxt[SCRUB_REQ] = 1'b0;
     lane_nxt[SCRUB_REQ] = '0;
-    valid_nxt[SCRUB_REQ] = scrub_nxt_valid && !scrub_busy_nxt && !i_bypass &&
+    valid_nxt[SCRUB_REQ] = scrub_nxt_valid && !scrub_busy_nxt &&
         (scrub_nxt_req.is_write ? i_write_ok_bw[scrub_nxt_req.sc] :
                                   i_read_ok_bw[scrub_nxt_req.sc]);
     level_nxt[SCRUB_REQ] = behind_nxt[1] ? LEVEL_RAISED : LEVEL_SCRUB;
   end
 
   // ---- Vector registers ----
+  // A bypass is not yet in the room and limit registers of the next cycle,
+  // so every request sits that cycle out.
+  logic [REQUESTERS-1:0] valid_kept;
+
+  assign valid_kept = i_bypass ? '0 : valid_nxt;
+
   // The subchannel and rank are also kept one-hot, with the valid bit folded
   // into the subchannel, so the arbiter starts from plain AND terms.
   logic [REQUESTERS-1:0][SUBCHANNELS-1:0] ask_r;
@@ -396,7 +402,7 @@ module epm_qos_request
     end else begin
       for (int r = 0; r < REQUESTERS; r++) begin
         for (int sc = 0; sc < SUBCHANNELS; sc++) begin
-          ask_r[r][sc] <= valid_nxt[r] && (int'(sc_nxt[r]) == sc);
+          ask_r[r][sc] <= valid_kept[r] && (int'(sc_nxt[r]) == sc);
         end
         for (int level = 0; level < LEVELS; level++) begin
           rank_r[r][level] <= (int'(level_nxt[r]) == level);
@@ -426,7 +432,7 @@ module epm_qos_request
       lane_r       <= '0;
       slot_r       <= '0;
     end else begin
-      valid_r      <= valid_nxt;
+      valid_r      <= valid_kept;
       sc_r         <= sc_nxt;
       level_r      <= level_nxt;
       write_r      <= write_nxt;

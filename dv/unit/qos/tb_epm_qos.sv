@@ -465,8 +465,10 @@ module tb_epm_qos #(
     return count;
   endfunction
 
-  // Arrival to stage B of a request that goes through the pool
-  localparam int POOL_PATH_CYCLES = 4;
+  // Arrival to stage B of a request that goes through the pool, alone and
+  // beside a bypassed read of the same cycle
+  localparam int POOL_PATH_CYCLES = 3;
+  localparam int BESIDE_BYPASS_CYCLES = 4;
 
   // Reservations seen by stage A. Its grant comes two cycles before stage B
   // and uses the settings of the cycle before the grant, because they pass a
@@ -822,9 +824,9 @@ module tb_epm_qos #(
     wait_cycles(5);
 
     // ---- Idle path ----
-    // A read reaching an idle unit is in stage B the next cycle. A write, or a
-    // second read of the same cycle, takes the arrival register, stage A and
-    // the pool read.
+    // A read reaching an idle unit is in stage B the next cycle. A write takes
+    // stage A and the pool read. A second read of the same cycle does too, one
+    // cycle later, because stage A grants nothing in the cycle after a bypass.
     note_phase("idle path");
     retire_min = 2;
     retire_max = 10;
@@ -853,7 +855,7 @@ module tb_epm_qos #(
       shot(1, 1, CLASS_LAT, 1'b0, 1);
       wait_cycles(12);
     end
-    if (count_delays(1) != 20 || count_delays(POOL_PATH_CYCLES) != 20)
+    if (count_delays(1) != 20 || count_delays(BESIDE_BYPASS_CYCLES) != 20)
       fail($sformatf("two idle reads: expected one bypass and one stage A: %p", first_grant_delay));
     first_grant_delay.delete();
 
