@@ -121,26 +121,24 @@ grant the pool read, the credit return and stage B each take a register stage of
 their own. A grant whose port is flushed in the grant cycle or the cycle after is
 dropped in the pool read cycle, with no credit and no stage B.
 
-An arriving request takes its pool entry, header and data line in its own cycle,
-and is linked into its queue from an arrival register in the next cycle, so a
-request that waits in the pool reaches stage B four cycles after it arrives. The
-queue heads and the request vectors are therefore formed from registers alone.
-The load hint counts the arrival register with its queue. Whether a queue holds
-one entry or more is kept in flags beside its count, so no count add lies before
-a request vector.
+An arriving request takes its pool entry, header and data line and joins its
+queue in its own cycle, so a request that waits in the pool reaches stage B three
+cycles after it arrives. Whether a queue holds one entry or more is kept in flags
+beside its count, so no count add lies before a request vector.
 
 The empty bypass reads only registers of the unit (the room of the current cycle,
 the read budget, the token profile and the empty flags) besides the arriving
-request, so the idle path keeps one admission cycle. Every lane's request is
-registered as it arrives, and the bypass pick selects one of these registers into
-stage B. The entry a bypassed read took is freed from the arrival register. The
-bypass is counted against its host's read limit and tokens in its stage B cycle
-rather than in its arrival cycle, which keeps the arriving request off the
-look-ahead compares. Stage A grants no host request in that cycle, because the
-unit was idle in the cycle before, but the room and read-limit registers do not
-yet show the bypass. So no bypass directly follows another, and neither the scrub
-nor the clear on idle capacity is presented for the cycle after a bypass. A second idle read that arrives in that
-cycle takes the pool path.
+request, so the idle path keeps one admission cycle. The bypass decision drives
+neither the pool nor the look-ahead compares. A bypassed read joins its queue like
+any other arrival, and leaves it and frees its entry in the next cycle. Every
+lane's request is registered as it arrives, and the registered bypass pick
+selects one of these registers into stage B. The bypass is counted against its
+host's read limit and tokens in its stage B cycle. The room and read-limit
+registers of that cycle do not yet show it, so every request vector is cleared
+for that cycle and stage A grants nothing in it. No bypass therefore directly
+follows another, and a request that arrives in the same cycle as a bypassed read
+reaches stage B four cycles after it arrives. The load hint never counts a
+bypassed read.
 
 Each queue has one park. A host write to an uncleared region leaves its queue head
 for the park, keeping its pool slot, and raises the demand clear of its region. A
@@ -589,7 +587,7 @@ cycles.
    Host register, crossing write, synchronizer            5.2
    Decoder stage 1, range match                           1
    Decoder stage 2, table read and message checks         1
-   Admission with stage A skipped                         1
+   QoS arrival with the empty bypass                      1
    Tracker allocation                                     1
    Two-cycle selection                                    2
    PHY interface command register                         1
@@ -605,5 +603,26 @@ The decoder reads the extent table in stage 2 from the index registered in
 stage 1, so the decoder keeps its two cycles, and a request that takes the empty
 bypass has its extent checked by the stage B recheck alone. The budget is met exactly at the worst
 phase, so any further register on this path must be paid for by another stage.
-The measured figures of ``direct_latency`` and ``switched_latency`` are given in
-the README.
+
+The admission row assumes a QoS unit that holds no request. The table below gives
+the QoS stages of each path a read can take, from the cycle in which the decoder
+delivers it to the cycle of its stage B.
+
+.. table:: QoS stages of a read
+
+   ======================================================  ======
+   Path                                                    Cycles
+   ======================================================  ======
+   Empty bypass                                            1
+   Stage A, grant and pool read                            3
+   Stage A beside a read that takes the empty bypass       4
+   ======================================================  ======
+
+A read that finds any request in the unit takes stage A. While the background
+clear runs, a zero write usually waits in the clear queue for idle capacity, and
+every sample of ``direct_latency`` took stage A for that reason. On that path the
+table sums to 24 cycles at the worst phase. The samples measured 14.5 to 15.4
+cycles from the request to the activate, against 15.2 in the table with stage A,
+and 4.9 to 6.6 cycles from the first beat to the response, against 8.8 in the
+table, so the measured totals stay under the limit. The measured figures of
+``direct_latency`` and ``switched_latency`` are given in the README.
