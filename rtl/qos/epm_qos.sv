@@ -109,10 +109,14 @@ module epm_qos
   end
 
   // ---- Arrivals ----
-  logic         [NLANES-1:0] lane_flush;
-  epm_dec_req_t [NLANES-1:0] arrive_req;
-  epm_dec_req_t [NLANES-1:0] pool_req;
-  logic         [NLANES-1:0] bypass;
+  logic         [      NLANES-1:0] lane_flush;
+  epm_dec_req_t [      NLANES-1:0] arrive_req;
+  epm_dec_req_t [      NLANES-1:0] pool_req;
+  logic         [      NLANES-1:0] bypass;
+  logic                            bypass_go;
+  logic                            bypass_stage;
+  logic         [HOST_INDEX_W-1:0] bypass_stage_host;
+  epm_dec_req_t                    bypass_stage_req;
 
   for (genvar lane = 0; lane < NLANES; lane++) begin : g_arrive
     assign lane_flush[lane] = SWITCHED ? (|i_lane_flush) : i_lane_flush[lane];
@@ -167,6 +171,7 @@ module epm_qos
   logic         [QUEUES-1:0]                  next_hold;
   logic         [QUEUES-1:0]                  next_same;
   logic         [QUEUES-1:0]                  pop;
+  logic         [QUEUES-1:0]                  bypass_pop;
   logic         [NPOOLS-1:0]                  pool_empty;
   logic         [NPOOLS-1:0]                  pool_flush;
   epm_dec_req_t [NPOOLS-1:0][ POOL_SLOTS-1:0] pool_header;
@@ -216,6 +221,7 @@ module epm_qos
         .o_next_same    (next_same[QB+:POOL_QUEUES]),
         .o_empty        (pool_empty[pool]),
         .i_pop          (pop[QB+:POOL_QUEUES]),
+        .o_bypass_pop   (bypass_pop[QB+:POOL_QUEUES]),
         .o_header       (pool_header[pool]),
         .i_release_valid(release_valid[pool]),
         .i_release_slot (release_slot),
@@ -309,26 +315,26 @@ module epm_qos
   // ---- Tracker room and outstanding reads ----
   // Grants in the pool read cycle and in stage B are not yet in the free
   // counts, at most one of each per subchannel.
-  logic            [SUBCHANNELS-1:0][1:0] busy_read;
-  logic            [SUBCHANNELS-1:0][1:0] busy_write;
-  logic            [SUBCHANNELS-1:0]      grant_read_sc;
-  logic            [SUBCHANNELS-1:0]      grant_write_sc;
-  logic            [SUBCHANNELS-1:0]      read_ok_lat;
-  logic            [SUBCHANNELS-1:0]      read_ok_bw;
-  logic            [SUBCHANNELS-1:0]      write_ok_lat;
-  logic            [SUBCHANNELS-1:0]      write_ok_bw;
-  logic            [SUBCHANNELS-1:0]      read_ok_lat_nxt;
-  logic            [SUBCHANNELS-1:0]      read_ok_bw_nxt;
-  logic            [SUBCHANNELS-1:0]      write_ok_lat_nxt;
-  logic            [SUBCHANNELS-1:0]      write_ok_bw_nxt;
-  logic            [SUBCHANNELS-1:0]      clear_idle_ok_nxt;
-  logic            [     NHOSTS-1:0][1:0] read_grants;
-  logic            [     NHOSTS-1:0]      below_one;
-  logic            [     NHOSTS-1:0]      below_one_nxt;
-  logic            [     NHOSTS-1:0]      below_two_nxt;
+  logic            [SUBCHANNELS-1:0][        1:0] busy_read;
+  logic            [SUBCHANNELS-1:0][        1:0] busy_write;
+  logic            [SUBCHANNELS-1:0]              grant_read_sc;
+  logic            [SUBCHANNELS-1:0]              grant_write_sc;
+  logic            [SUBCHANNELS-1:0]              read_ok_lat;
+  logic            [SUBCHANNELS-1:0]              read_ok_bw;
+  logic            [SUBCHANNELS-1:0]              write_ok_lat;
+  logic            [SUBCHANNELS-1:0]              write_ok_bw;
+  logic            [SUBCHANNELS-1:0]              read_ok_lat_nxt;
+  logic            [SUBCHANNELS-1:0]              read_ok_bw_nxt;
+  logic            [SUBCHANNELS-1:0]              write_ok_lat_nxt;
+  logic            [SUBCHANNELS-1:0]              write_ok_bw_nxt;
+  logic            [SUBCHANNELS-1:0]              clear_idle_ok_nxt;
+  logic            [     NHOSTS-1:0][        1:0] read_grants;
+  logic            [     NHOSTS-1:0]              below_one;
+  logic            [     NHOSTS-1:0]              below_one_nxt;
+  logic            [     NHOSTS-1:0]              below_two_nxt;
   logic            [     NHOSTS-1:0][LIMIT_W-1:0] read_limit;
-  epm_retire_evt_t [    RETIRES-1:0]      retire;
-  epm_retire_evt_t [            3:0]      kill_retire;
+  epm_retire_evt_t [    RETIRES-1:0]              retire;
+  epm_retire_evt_t [            3:0]              kill_retire;
 
   assign retire = {kill_retire, i_trk_retire, i_port_retire};
 
@@ -449,22 +455,24 @@ module epm_qos
   );
 
   // ---- Request vectors ----
-  logic         [REQUESTERS-1:0]              granted;
-  logic         [REQUESTERS-1:0]              req_valid;
-  logic         [REQUESTERS-1:0][   SC_W-1:0] req_sc;
-  logic         [REQUESTERS-1:0][LEVEL_W-1:0] req_level;
-  logic         [REQUESTERS-1:0]              req_write;
-  logic         [REQUESTERS-1:0]              req_pool_write;
-  logic         [REQUESTERS-1:0][ LANE_W-1:0] req_lane;
-  logic         [    QUEUES-1:0][ SLOT_W-1:0] req_slot;
-  logic                                       scrub_fetch;
-  logic                                       scrub_pop;
-  epm_dec_req_t                               clear_req;
-  logic                                       clear_empty;
-  epm_dec_req_t                               scrub_req;
-  epm_line_t                                  scrub_data;
-  logic                                       scrub_empty;
-  logic         [    NHOSTS-1:0]              cap_mode_nxt;
+  logic         [REQUESTERS-1:0]                  granted;
+  logic         [REQUESTERS-1:0]                  taken;
+  logic         [REQUESTERS-1:0]                  req_valid;
+  logic         [REQUESTERS-1:0][SUBCHANNELS-1:0] req_ask;
+  logic         [REQUESTERS-1:0][     LEVELS-1:0] req_rank;
+  logic         [REQUESTERS-1:0][       SC_W-1:0] req_sc;
+  logic         [REQUESTERS-1:0]                  req_write;
+  logic         [REQUESTERS-1:0]                  req_pool_write;
+  logic         [REQUESTERS-1:0][     LANE_W-1:0] req_lane;
+  logic         [    QUEUES-1:0][     SLOT_W-1:0] req_slot;
+  logic                                           scrub_fetch;
+  logic                                           scrub_pop;
+  epm_dec_req_t                                   clear_req;
+  logic                                           clear_empty;
+  epm_dec_req_t                                   scrub_req;
+  epm_line_t                                      scrub_data;
+  logic                                           scrub_empty;
+  logic         [    NHOSTS-1:0]                  cap_mode_nxt;
 
   for (genvar host = 0; host < NHOSTS; host++) begin : g_cap_mode
     assign cap_mode_nxt[host] = i_qos_host[host].cap_mode;
@@ -474,11 +482,12 @@ module epm_qos
       .NHOSTS  (NHOSTS),
       .SWITCHED(SWITCHED),
       .SLOT_W  (SLOT_W),
+      .LEVELS  (LEVELS),
       .LEVEL_W (LEVEL_W)
   ) u_request (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_granted        (granted),
+      .i_granted        (taken),
       .i_keep_valid     (keep_valid),
       .i_keep_slot      (keep_slot),
       .i_keep_sc        (keep_sc),
@@ -517,6 +526,7 @@ module epm_qos
       .o_scrub_ready    (o_scrub_ready),
       .i_scrub_fetch    (scrub_fetch),
       .i_scrub_pop      (scrub_pop),
+      .i_bypass         (bypass_go),
       .i_clear_min_rate (clear_min_rate_r),
       .i_scrub_min_rate (scrub_min_rate_r),
       .o_clear_req      (clear_req),
@@ -525,8 +535,9 @@ module epm_qos
       .o_scrub_data     (scrub_data),
       .o_scrub_empty    (scrub_empty),
       .o_valid          (req_valid),
+      .o_ask            (req_ask),
+      .o_rank           (req_rank),
       .o_sc             (req_sc),
-      .o_level          (req_level),
       .o_write          (req_write),
       .o_pool_write     (req_pool_write),
       .o_lane           (req_lane),
@@ -544,8 +555,9 @@ module epm_qos
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_valid      (req_valid),
+      .i_ask        (req_ask),
+      .i_rank       (req_rank),
       .i_sc         (req_sc),
-      .i_level      (req_level),
       .i_pool_write (req_pool_write),
       .i_lane       (req_lane),
       .o_grant      (grant),
@@ -586,17 +598,18 @@ module epm_qos
     end
   end
 
+  // A bypassed read leaves its queue in the cycle after its arrival, in which
+  // stage A grants nothing
+  assign taken      = {granted[REQUESTERS-1:QUEUES], granted[QUEUES-1:0] | bypass_pop};
   assign park_grant = granted[QUEUES-1:0] & park_ready;
   assign pop        = (granted[QUEUES-1:0] & ~park_ready) | park_take;
 
-  logic                            unit_empty;
-  logic         [      NLANES-1:0] bypass_ok;
-  logic         [      NLANES-1:0] bypass_lat;
-  logic         [      NLANES-1:0] bypass_pick;
-  logic                            bypass_go;
-  logic         [LANE_INDEX_W-1:0] unused_bypass_index;
-  epm_dec_req_t                    bypass_req;
-  logic         [HOST_INDEX_W-1:0] bypass_host;
+  logic                    unit_empty;
+  logic [      NLANES-1:0] bypass_ok;
+  logic [      NLANES-1:0] bypass_lat;
+  logic [      NLANES-1:0] bypass_pick;
+  logic [LANE_INDEX_W-1:0] unused_bypass_index;
+  logic [      NLANES-1:0] bypass_spend;
 
   epm_qos_fetch #(
       .NLANES    (NLANES),
@@ -618,8 +631,8 @@ module epm_qos
       .i_grant_slot   (grant_slot),
       .i_grant_sc     (grant_sc),
       .i_grant_write  (grant_write),
-      .i_bypass_go    (bypass_go),
-      .i_bypass_req   (bypass_req),
+      .i_bypass_valid (bypass_stage),
+      .i_bypass_req   (bypass_stage_req),
       .i_clear_req    (clear_req),
       .i_scrub_req    (scrub_req),
       .i_scrub_data   (scrub_data),
@@ -650,6 +663,14 @@ module epm_qos
   // reads take this path, because writes have no latency target and would need
   // a line register. An idle unit has no request vector set, so stage A grants
   // nothing in a bypass cycle.
+  //
+  // The bypassed read also joins its queue, as every arrival does, so the
+  // bypass decision stays off the pool and the look-ahead compares. It leaves
+  // the queue in the next cycle. It is counted against its host's read limit
+  // and tokens in that cycle too, and the request vectors of that cycle are
+  // all cleared, because their room and limit registers do not yet show the
+  // bypass. So no bypass follows a bypass directly, and a request arriving
+  // with a bypassed read waits one cycle more.
 
   assign unit_empty = (&pool_empty) && (park_valid == '0) && clear_empty && scrub_empty &&
       (fetch_valid == '0);
@@ -661,8 +682,8 @@ module epm_qos
 
       host = int'(arrive_req[lane].host);
       lat = (arrive_req[lane].cls == CLASS_LAT);
-      bypass_ok[lane] = unit_empty && i_req_valid[lane] && !arrive_req[lane].is_write &&
-          !lane_flush[lane] && (host < NHOSTS) &&
+      bypass_ok[lane] = unit_empty && !bypass_stage && i_req_valid[lane] &&
+          !arrive_req[lane].is_write && !lane_flush[lane] && (host < NHOSTS) &&
           (lat ? read_ok_lat[arrive_req[lane].sc] : read_ok_bw[arrive_req[lane].sc]) &&
           below_one[host] && (lat || in_profile[host] || !cap_mode_r[host]);
       bypass_lat[lane] = bypass_ok[lane] && lat;
@@ -689,17 +710,48 @@ module epm_qos
       .o_valid(bypass_go)
   );
 
-  assign bypass      = bypass_pick;
-  assign bypass_host = bypass_req.host[HOST_INDEX_W-1:0];
+  assign bypass = bypass_pick;
 
   always_comb begin
-    bypass_req = '0;
     for (int lane = 0; lane < NLANES; lane++) begin
-      if (bypass_pick[lane]) begin
-        bypass_req = arrive_req[lane];
+      bypass_spend[lane] = (arrive_req[lane].cls == CLASS_BW) &&
+          in_profile[arrive_req[lane].host[HOST_INDEX_W-1:0]];
+    end
+  end
+
+  // Every lane's request is registered as it comes, and the pick selects one
+  // after the register, so the pick drives only a few flops.
+  epm_dec_req_t [NLANES-1:0] lane_req_r;
+  logic         [NLANES-1:0] bypass_pick_r;
+  logic                      bypass_spend_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < NLANES; lane++) begin
+      if (i_req_valid[lane]) begin
+        lane_req_r[lane] <= arrive_req[lane];
       end
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bypass_pick_r  <= '0;
+      bypass_spend_r <= 1'b0;
+    end else begin
+      bypass_pick_r  <= bypass_pick;
+      bypass_spend_r <= (bypass_pick & bypass_spend) != '0;
+    end
+  end
+
+  always_comb begin
+    bypass_stage_req = '0;
+    for (int lane = 0; lane < NLANES; lane++) begin
+      bypass_stage_req = bypass_stage_req | (bypass_pick_r[lane] ? lane_req_r[lane] : '0);
+    end
+  end
+
+  assign bypass_stage      = (bypass_pick_r != '0);
+  assign bypass_stage_host = bypass_stage_req.host[HOST_INDEX_W-1:0];
 
   // ---- Host and subchannel accounting ----
   always_comb begin
@@ -713,23 +765,22 @@ module epm_qos
         consume[q>>1] = 1'b1;
       end
     end
-    if (bypass_go) begin
-      read_grants[bypass_host] = read_grants[bypass_host] + 2'd1;
-      if ((bypass_req.cls == CLASS_BW) && in_profile[bypass_host]) begin
-        consume[bypass_host] = 1'b1;
+    if (bypass_stage) begin
+      read_grants[bypass_stage_host] = read_grants[bypass_stage_host] + 2'd1;
+      if (bypass_spend_r) begin
+        consume[bypass_stage_host] = 1'b1;
       end
     end
 
+    // A bypassed read is in stage B one cycle after it arrived, and counted
+    // there with the busy entries
     grant_read_sc  = '0;
     grant_write_sc = '0;
-    for (int k = 0; k < 2; k++) begin
-      if (grant_valid[k]) begin
-        grant_read_sc[grant_sc[k]]  = !grant_write[k];
-        grant_write_sc[grant_sc[k]] = grant_write[k];
+    for (int r = 0; r < REQUESTERS; r++) begin
+      if (granted[r]) begin
+        grant_read_sc  = grant_read_sc | (req_write[r] ? '0 : req_ask[r]);
+        grant_write_sc = grant_write_sc | (req_write[r] ? req_ask[r] : '0);
       end
-    end
-    if (bypass_go) begin
-      grant_read_sc[bypass_req.sc] = 1'b1;
     end
   end
 
@@ -767,15 +818,20 @@ module epm_qos
 
     a_adm_read_entry :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_adm_valid[k] && !o_adm_req[k].is_write && $stable(rsv_read_r) && $past($stable(rsv_read_r))
-      |-> i_free_read[o_adm_req[k].sc] > (ENTRY_W + 1)'(adm_lat[k] ? 0 : rsv_read_r))
+      o_adm_valid[k] && !o_adm_req[k].is_write && $stable(
+        rsv_read_r
+    ) && $past(
+        $stable(rsv_read_r)
+    ) |-> i_free_read[o_adm_req[k].sc] > (ENTRY_W + 1)'(adm_lat[k] ? 0 : rsv_read_r))
     else $error("epm_qos: read admitted without a free read entry");
 
     a_adm_write_entry :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_adm_valid[k] && o_adm_req[k].is_write && $stable(rsv_write_r) &&
-        $past($stable(rsv_write_r))
-      |-> i_free_write[o_adm_req[k].sc] > (ENTRY_W + 1)'(adm_lat[k] ? 0 : rsv_write_r))
+      o_adm_valid[k] && o_adm_req[k].is_write && $stable(
+        rsv_write_r
+    ) && $past(
+        $stable(rsv_write_r)
+    ) |-> i_free_write[o_adm_req[k].sc] > (ENTRY_W + 1)'(adm_lat[k] ? 0 : rsv_write_r))
     else $error("epm_qos: write admitted without a free write entry");
 
     a_credit_host_grant :
@@ -860,6 +916,17 @@ module epm_qos
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     bypass_go |-> unit_empty && grant_valid == '0)
   else $error("epm_qos: bypass while the unit holds requests");
+
+  // The late count of a bypass relies on no grant in the next cycle
+  a_bypass_counted_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bypass_stage |-> grant_valid == '0)
+  else $error("epm_qos: grant in the cycle after a bypass");
+
+  a_bypass_pop_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (bypass_pop & (granted[QUEUES-1:0] | park_ready | park_take)) == '0)
+  else $error("epm_qos: bypassed read leaves a queue that is also granted");
 `endif
+
 
 endmodule

@@ -8,6 +8,7 @@ module epm_qos_request
     parameter  int NHOSTS     = 4,
     parameter  bit SWITCHED   = 1'b0,
     parameter  int SLOT_W     = 5,
+    parameter  int LEVELS     = 7,
     parameter  int LEVEL_W    = 3,
     localparam int QUEUES     = 2 * NHOSTS,
     localparam int REQUESTERS = QUEUES + 2
@@ -15,8 +16,11 @@ module epm_qos_request
     input logic i_clk,
     input logic i_rst_n,
 
-    // This cycle's grants
+    // This cycle's grants, and the queue a bypassed read leaves
     input logic [REQUESTERS-1:0] i_granted,
+
+    // Empty bypass in this cycle
+    input logic i_bypass,
 
     // Queue heads of the next cycle, kept or popped
     input logic [QUEUES-1:0]             i_keep_valid,
@@ -52,19 +56,19 @@ module epm_qos_request
     input logic [     NHOSTS-1:0] i_cap_mode,
 
     // Background sources
-    input  logic         i_clr_valid,
-    input  epm_dec_req_t i_clr_req,
-    input  logic         i_clr_demand,
-    input  logic         i_clr_demand_busy,
-    output logic         o_clr_ready,
-    input  logic         i_scrub_valid,
-    input  epm_dec_req_t i_scrub_req,
-    input  epm_line_t    i_scrub_data,
-    output logic         o_scrub_ready,
-    input  logic         i_scrub_fetch,
-    input  logic         i_scrub_pop,
-    input  logic [ 15:0] i_clear_min_rate,
-    input  logic [ 15:0] i_scrub_min_rate,
+    input  logic                i_clr_valid,
+    input  epm_dec_req_t        i_clr_req,
+    input  logic                i_clr_demand,
+    input  logic                i_clr_demand_busy,
+    output logic                o_clr_ready,
+    input  logic                i_scrub_valid,
+    input  epm_dec_req_t        i_scrub_req,
+    input  epm_line_t           i_scrub_data,
+    output logic                o_scrub_ready,
+    input  logic                i_scrub_fetch,
+    input  logic                i_scrub_pop,
+    input  logic         [15:0] i_clear_min_rate,
+    input  logic         [15:0] i_scrub_min_rate,
 
     // Background heads and their use
     output epm_dec_req_t o_clear_req,
@@ -74,13 +78,14 @@ module epm_qos_request
     output logic         o_scrub_empty,
 
     // Request vectors
-    output logic [REQUESTERS-1:0]              o_valid,
-    output logic [REQUESTERS-1:0][   SC_W-1:0] o_sc,
-    output logic [REQUESTERS-1:0][LEVEL_W-1:0] o_level,
-    output logic [REQUESTERS-1:0]              o_write,
-    output logic [REQUESTERS-1:0]              o_pool_write,
-    output logic [REQUESTERS-1:0][ LANE_W-1:0] o_lane,
-    output logic [    QUEUES-1:0][ SLOT_W-1:0] o_slot
+    output logic [REQUESTERS-1:0]                  o_valid,
+    output logic [REQUESTERS-1:0][SUBCHANNELS-1:0] o_ask,
+    output logic [REQUESTERS-1:0][     LEVELS-1:0] o_rank,
+    output logic [REQUESTERS-1:0][       SC_W-1:0] o_sc,
+    output logic [REQUESTERS-1:0]                  o_write,
+    output logic [REQUESTERS-1:0]                  o_pool_write,
+    output logic [REQUESTERS-1:0][     LANE_W-1:0] o_lane,
+    output logic [    QUEUES-1:0][     SLOT_W-1:0] o_slot
 );
 
   localparam int CLEAR_REQ = QUEUES;
@@ -169,11 +174,11 @@ module epm_qos_request
   logic [    QUEUES-1:0]              sel_write;
 
   for (genvar q = 0; q < QUEUES; q++) begin : g_select
-    assign sel_valid[q]   = pres_valid[q][i_granted[q]];
-    assign sel_write[q]   = pres_write[q][i_granted[q]];
-    assign sc_nxt[q]      = pres_sc[q][i_granted[q]];
-    assign slot_nxt[q]    = pres_slot[q][i_granted[q]];
-    assign write_nxt[q]   = sel_write[q];
+    assign sel_valid[q]      = pres_valid[q][i_granted[q]];
+    assign sel_write[q]      = pres_write[q][i_granted[q]];
+    assign sc_nxt[q]         = pres_sc[q][i_granted[q]];
+    assign slot_nxt[q]       = pres_slot[q][i_granted[q]];
+    assign write_nxt[q]      = sel_write[q];
     assign pool_write_nxt[q] = sel_write[q];
 
     if (SWITCHED) begin : g_switched
@@ -214,22 +219,22 @@ module epm_qos_request
   localparam int CLEAR_W = $bits(epm_dec_req_t) + 1;
   localparam int SCRUB_W = $bits(epm_dec_req_t) + LINE_BITS;
 
-  logic                       clear_push;
-  logic                       clear_full;
-  logic         [CLEAR_W-1:0] clear_head;
-  logic                       clear_head_demand;
-  logic                       clear_keep_valid;
-  logic         [CLEAR_W-1:0] clear_keep;
-  logic                       clear_next_valid;
-  logic         [CLEAR_W-1:0] clear_next;
-  logic         [        2:0] clear_demands_r;
-  logic                       scrub_push;
-  logic                       scrub_full;
-  logic         [SCRUB_W-1:0] scrub_head;
-  logic                       scrub_keep_valid;
-  logic         [SCRUB_W-1:0] scrub_keep;
-  logic                       scrub_next_valid;
-  logic         [SCRUB_W-1:0] scrub_next;
+  logic               clear_push;
+  logic               clear_full;
+  logic [CLEAR_W-1:0] clear_head;
+  logic               clear_head_demand;
+  logic               clear_keep_valid;
+  logic [CLEAR_W-1:0] clear_keep;
+  logic               clear_next_valid;
+  logic [CLEAR_W-1:0] clear_next;
+  logic [        2:0] clear_demands_r;
+  logic               scrub_push;
+  logic               scrub_full;
+  logic [SCRUB_W-1:0] scrub_head;
+  logic               scrub_keep_valid;
+  logic [SCRUB_W-1:0] scrub_keep;
+  logic               scrub_next_valid;
+  logic [SCRUB_W-1:0] scrub_next;
 
   assign o_clr_ready   = !clear_full;
   assign clear_push    = i_clr_valid && !clear_full;
@@ -282,7 +287,7 @@ module epm_qos_request
   logic [2:0] demands_nxt;
 
   assign demands_keep = clear_demands_r + 3'(clear_push && i_clr_demand);
-  assign demands_nxt = demands_keep - 3'(i_granted[CLEAR_REQ] && clear_head_demand);
+  assign demands_nxt  = demands_keep - 3'(i_granted[CLEAR_REQ] && clear_head_demand);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -305,8 +310,8 @@ module epm_qos_request
   assign rate_granted = {i_granted[SCRUB_REQ], i_granted[CLEAR_REQ]};
 
   for (genvar source = 0; source < 2; source++) begin : g_rate
-    logic [RATE_ACC_W:0]   gained;
-    logic [RATE_ACC_W:0]   paid;
+    logic [  RATE_ACC_W:0] gained;
+    logic [  RATE_ACC_W:0] paid;
     logic [RATE_ACC_W-1:0] acc_kept;
     logic [RATE_ACC_W-1:0] acc_paid;
 
@@ -366,10 +371,10 @@ module epm_qos_request
       level_nxt[CLEAR_REQ] = LEVEL_CLEAR;
     end
 
-    sc_nxt[SCRUB_REQ]         = scrub_nxt_req.sc;
-    write_nxt[SCRUB_REQ]      = scrub_nxt_req.is_write;
+    sc_nxt[SCRUB_REQ] = scrub_nxt_req.sc;
+    write_nxt[SCRUB_REQ] = scrub_nxt_req.is_write;
     pool_write_nxt[SCRUB_REQ] = 1'b0;
-    lane_nxt[SCRUB_REQ]       = '0;
+    lane_nxt[SCRUB_REQ] = '0;
     valid_nxt[SCRUB_REQ] = scrub_nxt_valid && !scrub_busy_nxt &&
         (scrub_nxt_req.is_write ? i_write_ok_bw[scrub_nxt_req.sc] :
                                   i_read_ok_bw[scrub_nxt_req.sc]);
@@ -377,6 +382,38 @@ module epm_qos_request
   end
 
   // ---- Vector registers ----
+  // A bypass is not yet in the room and limit registers of the next cycle,
+  // so every request sits that cycle out.
+  logic [REQUESTERS-1:0] valid_kept;
+
+  assign valid_kept = i_bypass ? '0 : valid_nxt;
+
+  // The subchannel and rank are also kept one-hot, with the valid bit folded
+  // into the subchannel, so the arbiter starts from plain AND terms.
+  logic [REQUESTERS-1:0][SUBCHANNELS-1:0] ask_r;
+  logic [REQUESTERS-1:0][     LEVELS-1:0] rank_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ask_r <= '0;
+      for (int r = 0; r < REQUESTERS; r++) begin
+        rank_r[r] <= LEVELS'(1);
+      end
+    end else begin
+      for (int r = 0; r < REQUESTERS; r++) begin
+        for (int sc = 0; sc < SUBCHANNELS; sc++) begin
+          ask_r[r][sc] <= valid_kept[r] && (int'(sc_nxt[r]) == sc);
+        end
+        for (int level = 0; level < LEVELS; level++) begin
+          rank_r[r][level] <= (int'(level_nxt[r]) == level);
+        end
+      end
+    end
+  end
+
+  assign o_ask  = ask_r;
+  assign o_rank = rank_r;
+
   logic [REQUESTERS-1:0]              valid_r;
   logic [REQUESTERS-1:0][   SC_W-1:0] sc_r;
   logic [REQUESTERS-1:0][LEVEL_W-1:0] level_r;
@@ -395,7 +432,7 @@ module epm_qos_request
       lane_r       <= '0;
       slot_r       <= '0;
     end else begin
-      valid_r      <= valid_nxt;
+      valid_r      <= valid_kept;
       sc_r         <= sc_nxt;
       level_r      <= level_nxt;
       write_r      <= write_nxt;
@@ -407,7 +444,6 @@ module epm_qos_request
 
   assign o_valid      = valid_r;
   assign o_sc         = sc_r;
-  assign o_level      = level_r;
   assign o_write      = write_r;
   assign o_pool_write = pool_write_r;
   assign o_lane       = lane_r;
@@ -423,6 +459,14 @@ module epm_qos_request
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_granted[SCRUB_REQ] |-> !i_scrub_fetch && !i_scrub_pop)
   else $error("epm_qos_request: second scrub entry granted while one is in flight");
+
+  for (genvar r = 0; r < REQUESTERS; r++) begin : g_vector_checks
+    a_ask_matches :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ask_r[r] == (valid_r[r] ? (SUBCHANNELS)'(1) << sc_r[r] : '0) &&
+        rank_r[r] == (LEVELS)'(1) << level_r[r])
+    else $error("epm_qos_request: one-hot vector of requester %0d differs", r);
+  end
 
   a_demands_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) clear_demands_r <= 3'd4)
