@@ -57,7 +57,7 @@ set crossing_max $core_period
 # A flat netlist joins instance names with dots, a hierarchical one with slashes
 set sync_cells [get_cells -hierarchical -quiet {*u_sync_*.stage_r* *u_sync_*/stage_r* *u_open_sync.stage_r*
                                                   *u_open_sync/stage_r*}]
-set slot_cells [get_cells -hierarchical -quiet {*_xing.slot_r* *_xing/slot_r*}]
+set slot_cells [get_cells -hierarchical -quiet {*_xing.g_flops.slot_r* *_xing/g_flops.slot_r*}]
 set crossing_pins {}
 if {[llength $sync_cells] > 0} {
   lappend crossing_pins [get_pins -of_objects $sync_cells -filter "direction == input && is_clock == 0"]
