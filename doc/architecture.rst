@@ -470,9 +470,13 @@ stays on the delayed path until the next idle cycle, so lines never collide. An
 uncorrectable beat poisons the whole line.
 
 The output register is shared by DRAM lines, forward copies and zero fills. The
-source is picked before the syndrome is known, so the entry index of the next line
-is offered to the tracker from registers in the cycle the line is picked (a DRAM
-line in the cycle its burst arrives). A DRAM line picked with a non-zero syndrome
+PHY interface names every read burst (its entry index) one cycle before it presents
+the burst. The name is taken from the beat count and the queue of burst names,
+because the beats of a burst never pause once its head has arrived. The data path
+registers the name and picks the output source from registers only, before the
+syndrome is known. The entry index of the next line is therefore offered to the
+tracker from registers in the cycle the line is picked (a DRAM line in the cycle
+its burst arrives). A DRAM line picked with a non-zero syndrome
 leaves the output empty for one cycle and is loaded from the correction stage in
 the next one, with no index offered in that cycle. Bursts of one subchannel are
 at least two cycles apart, so that cycle never meets another burst. A faulty line

@@ -22,7 +22,8 @@ module epm_datapath
     input  epm_local_rd_t i_local_rd,
     output epm_slot_evt_t o_fwd_done,
 
-    // Read bursts from the PHY interface
+    // Read bursts from the PHY interface, each named a cycle ahead
+    input epm_slot_evt_t i_rd_next,
     input epm_rd_burst_t i_rd_burst,
 
     // Checked lines to the tracker, each index offered ahead of its line
@@ -197,6 +198,28 @@ module epm_datapath
   end
 
   assign o_fwd_done = fwd_done_r;
+
+  // ==========================================================================
+  // Burst announcement
+  // ==========================================================================
+
+  // The output pick reads the burst of this cycle from this register, never
+  // from the burst input, so the early index leaves from registers.
+  epm_slot_evt_t burst_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      burst_r.valid <= 1'b0;
+    end else begin
+      burst_r.valid <= i_rd_next.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rd_next.valid) begin
+      burst_r.index <= i_rd_next.index;
+    end
+  end
 
   // ==========================================================================
   // Syndromes
@@ -399,7 +422,7 @@ module epm_datapath
   // A fresh line may pass only when no DRAM line waits before it. The request
   // does not wait for the syndrome, so that the index can be offered from
   // registers in the burst's cycle.
-  assign fresh_ok = i_rd_burst.valid && !rb_hold_r && rb_empty;
+  assign fresh_ok = burst_r.valid && !rb_hold_r && rb_empty;
   assign out_free = !out_valid_r || i_line_ready;
   assign out_take = out_free && !late_r;
 
@@ -435,7 +458,7 @@ module epm_datapath
     unique case (out_grant_index)
       2'(OUT_COPY): line_next.index = copy_hold_index_r;
       2'(OUT_ZERO): line_next.index = zero_head;
-      default:      line_next.index = rb_hold_r ? rb_hold_tag_r.index : i_rd_burst.index;
+      default:      line_next.index = rb_hold_r ? rb_hold_tag_r.index : burst_r.index;
     endcase
   end
 
@@ -545,6 +568,11 @@ module epm_datapath
       pending_r <= (pending_r & ~pending_clear) | pending_set;
     end
   end
+
+  a_burst_announced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rd_burst.valid == burst_r.valid && (!burst_r.valid || i_rd_burst.index == burst_r.index))
+  else $error("epm_datapath: read burst differs from the one named a cycle ahead");
 
   a_burst_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_burst.valid |=> !i_rd_burst.valid)

@@ -29,7 +29,8 @@ module epm_phy_if
     input  epm_burst_t    i_wb_burst,
     output epm_slot_evt_t o_wr_data_done,
 
-    // Aligned read bursts to the data path
+    // Aligned read bursts to the data path, each named a cycle ahead
+    output epm_slot_evt_t o_rd_next,
     output epm_rd_burst_t o_rd_burst
 );
 
@@ -499,6 +500,11 @@ module epm_phy_if
 
   assign o_rd_burst = rd_burst_r;
 
+  // A burst whose tail is due completes in this cycle, because its beats
+  // never pause, so it is named here from registers.
+  assign o_rd_next.valid = (int'(part_count_r) >= BURST_BEATS - BEATS_PER_CYCLE);
+  assign o_rd_next.index = name_head.index;
+
   // ==========================================================================
   // Assertions
   // ==========================================================================
@@ -599,6 +605,10 @@ module epm_phy_if
   a_burst_named :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) burst_complete |-> !name_empty)
   else $error("epm_phy_if: read burst without a queued RD");
+
+  a_burst_announced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_next.valid == burst_complete)
+  else $error("epm_phy_if: read burst named ahead differs from the burst completed");
 `endif
 
 endmodule

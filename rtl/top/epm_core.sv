@@ -149,6 +149,7 @@ module epm_core
   epm_sched_cmd_t     [SUBCHANNELS-1:0]                   row_cmd;
   epm_slot_evt_t      [SUBCHANNELS-1:0]                   wb_read;
   epm_burst_t         [SUBCHANNELS-1:0]                   wb_burst;
+  epm_slot_evt_t      [SUBCHANNELS-1:0]                   rd_next;
   epm_rd_burst_t      [SUBCHANNELS-1:0]                   rd_burst;
 
   // ---- Registers ----
@@ -402,6 +403,7 @@ module epm_core
         .o_wb_read         (wb_read[sc]),
         .i_wb_burst        (wb_burst[sc]),
         .o_wr_data_done    (wr_data_done[sc]),
+        .o_rd_next         (rd_next[sc]),
         .o_rd_burst        (rd_burst[sc])
     );
 
@@ -415,6 +417,7 @@ module epm_core
         .o_wb_burst  (wb_burst[sc]),
         .i_local_rd  (local_rd[sc]),
         .o_fwd_done  (fwd_done[sc]),
+        .i_rd_next   (rd_next[sc]),
         .i_rd_burst  (rd_burst[sc]),
         .o_line_next (dp_line_next[sc]),
         .o_line_valid(dp_line_valid[sc]),

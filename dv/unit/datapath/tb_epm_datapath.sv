@@ -67,6 +67,7 @@ module tb_epm_datapath;
   epm_slot_evt_t                          wb_read;
   epm_burst_t                             wb_burst;
   epm_slot_evt_t                          wr_data_done;
+  epm_slot_evt_t                          rd_next;
   epm_rd_burst_t                          rd_burst;
   epm_wb_write_t                          wb_write;
   epm_local_rd_t                          local_rd;
@@ -92,6 +93,7 @@ module tb_epm_datapath;
       .o_wb_read         (wb_read),
       .i_wb_burst        (wb_burst),
       .o_wr_data_done    (wr_data_done),
+      .o_rd_next         (rd_next),
       .o_rd_burst        (rd_burst)
   );
 
@@ -105,6 +107,7 @@ module tb_epm_datapath;
       .o_wb_burst  (wb_burst),
       .i_local_rd  (local_rd),
       .o_fwd_done  (fwd_done),
+      .i_rd_next   (rd_next),
       .i_rd_burst  (rd_burst),
       .o_line_next (line_next),
       .o_line_valid(line_valid),

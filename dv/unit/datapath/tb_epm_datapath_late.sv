@@ -25,6 +25,7 @@ module tb_epm_datapath_late;
   epm_burst_t      wb_burst;
   epm_local_rd_t   local_rd;
   epm_slot_evt_t   fwd_done;
+  epm_slot_evt_t   rd_next;
   epm_rd_burst_t   rd_burst;
   epm_slot_evt_t   line_next;
   logic            line_valid;
@@ -42,6 +43,7 @@ module tb_epm_datapath_late;
       .o_wb_burst  (wb_burst),
       .i_local_rd  (local_rd),
       .o_fwd_done  (fwd_done),
+      .i_rd_next   (rd_next),
       .i_rd_burst  (rd_burst),
       .o_line_next (line_next),
       .o_line_valid(line_valid),
@@ -76,6 +78,14 @@ module tb_epm_datapath_late;
     epm_line_t data;
     for (int k = 0; k < LINE_BITS / 32; k++) data[k*32+:32] = 32'(seed * 32'h9e37_79b9 + k * 977);
     return data;
+  endfunction
+
+  // The PHY interface names every burst one cycle before it presents it
+  function automatic epm_slot_evt_t announce(int index);
+    epm_slot_evt_t next;
+    next.valid = 1'b1;
+    next.index = epm_entry_t'(index);
+    return next;
   endfunction
 
   function automatic epm_rd_burst_t make_burst(int index, epm_line_t data, int flips);
@@ -117,9 +127,13 @@ module tb_epm_datapath_late;
     second_data = make_line(second);
     poison      = (flips == 2);
 
+    @(negedge clk);
+    rd_next = announce(first);
+
     // Cycle 0: faulty burst, its index offered at once
     @(negedge clk);
     line_ready = 1'b1;
+    rd_next    = '0;
     rd_burst   = make_burst(first, first_data, flips);
     #1;
     expect_offer({name, ", burst cycle"}, 1'b1, first);
@@ -127,6 +141,7 @@ module tb_epm_datapath_late;
 
     // Cycle 1: the line is late, and nothing else may be offered
     @(negedge clk);
+    rd_next  = announce(second);
     rd_burst = '0;
     #1;
     if (line_valid) $fatal(1, "%s: line in the cycle after its index, before correction", name);
@@ -134,6 +149,7 @@ module tb_epm_datapath_late;
 
     // Cycle 2: corrected line out, next burst arrives
     @(negedge clk);
+    rd_next    = '0;
     rd_burst   = make_burst(second, second_data, 0);
     line_ready = !stall;
     #1;
@@ -181,6 +197,7 @@ module tb_epm_datapath_late;
     wb_write   = '0;
     wb_read    = '0;
     local_rd   = '0;
+    rd_next    = '0;
     rd_burst   = '0;
     line_ready = 1'b0;
     repeat (5) @(negedge clk);
