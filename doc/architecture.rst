@@ -245,20 +245,9 @@ crossing from cycle ``n + 2``. A credit freed by an error response taken in cycl
 response pick out of the counter update. The host sees the credit one host cycle
 after the crossing delivers it.
 
-Each response category (buffered lines, short responses and decoder errors) picks
-its candidate for the next cycle into registers. The candidate pick reads the
-response count of each host (at least one credit) and leaves out the candidate
-taken in the current cycle. The final pick reads only the registered candidates
-and the lane's own view, so the searches over hosts, tags, slots and errors stay
-out of the cycle that updates the tag table, the slot state and the counters. Each
-search moves its pointer past the candidate taken, so responses are served in the
-order of a single-cycle pick, one cycle later. A line bypasses the buffer only
-while no response of the lane is a candidate or eligible to become one.
-
 A response credit granted by the host in the core cycle in which it leaves the
-grant crossing can be used by a bypass two core cycles later, and by a buffered
-response three core cycles later. A response taken in cycle ``n`` is subtracted
-from the views and counts of cycle ``n + 1``.
+grant crossing can be used by the response pick two core cycles later. A response
+taken in cycle ``n`` is subtracted from the views of cycle ``n + 1``.
 
 In the switched build both lanes draw on the same counters. The lanes take turns
 as primary lane every core cycle, and the view of each lane is registered with the

@@ -14,7 +14,6 @@ rtl/host_port/epm_host_ingress.sv
 rtl/host_port/epm_host_credit.sv
 rtl/host_port/epm_host_tags.sv
 rtl/host_port/epm_host_rsp_buf.sv
-rtl/host_port/epm_host_rr_pick.sv
 rtl/host_port/epm_host_rsp_lane.sv
 rtl/decode/epm_decode_pkg.sv
 rtl/decode/epm_dram_map.sv

@@ -47,8 +47,7 @@ module epm_host_credit
     input  logic [LANES-1:0][HOST_W-1:0] i_rsp_credit_host,
     input  logic [LANES-1:0]             i_rsp_take_valid,
     input  logic [LANES-1:0][HOST_W-1:0] i_rsp_take_host,
-    output logic [LANES-1:0][ HOSTS-1:0] o_rsp_credit_ok,
-    output logic [HOSTS-1:0]             o_rsp_credit_any
+    output logic [LANES-1:0][ HOSTS-1:0] o_rsp_credit_ok
 );
 
   localparam int COUNT_W = CREDIT_W + 1;
@@ -319,7 +318,6 @@ module epm_host_credit
   logic [HOSTS-1:0][             1:0] taken;
   logic [HOSTS-1:0][             1:0] taken_r;
   logic [LANES-1:0][       HOSTS-1:0] rsp_ok_r;
-  logic [HOSTS-1:0]                   rsp_any_r;
 
   for (genvar h = 0; h < HOSTS; h++) begin : g_rsp_now
     assign rsp_now[h] = rsp_credit_r[h] + RSP_CREDIT_W'(granted_r[h]) - RSP_CREDIT_W'(taken_r[h]);
@@ -346,18 +344,10 @@ module epm_host_credit
       granted_r    <= '0;
       taken_r      <= '0;
       rsp_ok_r     <= '0;
-      rsp_any_r    <= '0;
     end else begin
       rsp_credit_r <= rsp_now;
       granted_r    <= granted;
       taken_r      <= taken;
-      for (int h = 0; h < HOSTS; h++) begin
-        unique case (taken[h])
-          2'd0:    rsp_any_r[h] <= (rsp_now[h] >= RSP_CREDIT_W'(1));
-          2'd1:    rsp_any_r[h] <= (rsp_now[h] >= RSP_CREDIT_W'(2));
-          default: rsp_any_r[h] <= (rsp_now[h] >= RSP_CREDIT_W'(3));
-        endcase
-      end
       for (int l = 0; l < LANES; l++) begin
         for (int h = 0; h < HOSTS; h++) begin
           logic [RSP_CREDIT_W:0] need;
@@ -374,11 +364,7 @@ module epm_host_credit
     end
   end
 
-  // The lanes pick their candidates a cycle ahead from the count alone, and
-  // check their own view when they take one. A view taken with the lane's
-  // role would reach a candidate only in the cycle the role has changed.
-  assign o_rsp_credit_ok  = rsp_ok_r;
-  assign o_rsp_credit_any = rsp_any_r;
+  assign o_rsp_credit_ok = rsp_ok_r;
 
   // ---- Inputs not used by every build ----
   logic unused_inputs;

@@ -375,12 +375,10 @@ module epm_host_port
   logic      [    LANES-1:0][  HOST_W-1:0]           error_host;
   logic      [    LANES-1:0]                         error_lat;
   logic      [    LANES-1:0][   HOSTS-1:0]           rsp_credit_ok;
-  logic      [    HOSTS-1:0]                         rsp_credit_any;
   logic      [    LANES-1:0]                         rsp_grant_valid;
   logic      [    LANES-1:0][  HOST_W-1:0]           rsp_grant_host;
 
   logic      [    LANES-1:0]                         line_cand_valid;
-  logic      [    LANES-1:0]                         line_cand_any;
   logic      [    LANES-1:0]                         line_cand_lat;
   logic      [    LANES-1:0]                         line_cand_drop;
   logic      [    LANES-1:0][  SLOT_W-1:0]           line_cand_slot;
@@ -482,8 +480,7 @@ module epm_host_port
       .i_rsp_credit_host (rsp_grant_host),
       .i_rsp_take_valid  (rsp_take_valid),
       .i_rsp_take_host   (rsp_take_host),
-      .o_rsp_credit_ok   (rsp_credit_ok),
-      .o_rsp_credit_any  (rsp_credit_any)
+      .o_rsp_credit_ok   (rsp_credit_ok)
   );
 
   // ---- Tag table ----
@@ -548,11 +545,9 @@ module epm_host_port
       .o_line_ready (o_line_ready),
       .i_inflight   (inflight),
       .i_credit_ok  (rsp_credit_ok),
-      .i_credit_any (rsp_credit_any),
       .i_bypass_open(bypass_open),
       .o_bypass     (bypass),
       .o_cand_valid (line_cand_valid),
-      .o_cand_any   (line_cand_any),
       .o_cand_lat   (line_cand_lat),
       .o_cand_drop  (line_cand_drop),
       .o_cand_slot  (line_cand_slot),
@@ -586,7 +581,6 @@ module epm_host_port
         .i_err_host        (err_host[l]),
         .i_err_tag         (err_tag[l]),
         .i_credit_ok       (rsp_credit_ok[l]),
-        .i_credit_any      (rsp_credit_any),
         .i_pending         (pending[l]),
         .i_pending_lat     (pending_lat[l]),
         .i_pending_any     (pending_any[l]),
@@ -598,7 +592,6 @@ module epm_host_port
         .o_take_host       (take_host[l]),
         .o_take_tag        (take_tag[l]),
         .i_line_cand_valid (line_cand_valid[l]),
-        .i_line_cand_any   (line_cand_any[l]),
         .i_line_cand_lat   (line_cand_lat[l]),
         .i_line_cand_drop  (line_cand_drop[l]),
         .i_line_cand_slot  (line_cand_slot[l]),

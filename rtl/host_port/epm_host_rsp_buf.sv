@@ -27,15 +27,13 @@ module epm_host_rsp_buf
     // Tag and credit state
     input logic [HOSTS-1:0][ TAGS-1:0] i_inflight,
     input logic [LANES-1:0][HOSTS-1:0] i_credit_ok,
-    input logic [HOSTS-1:0]            i_credit_any,
 
     // Straight path into an idle response crossing
     input  logic [LANES-1:0] i_bypass_open,
     output logic [LANES-1:0] o_bypass,
 
-    // Line candidate of each lane, and any eligible line besides it
+    // Line candidate of each lane
     output logic     [LANES-1:0]             o_cand_valid,
-    output logic     [LANES-1:0]             o_cand_any,
     output logic     [LANES-1:0]             o_cand_lat,
     output logic     [LANES-1:0]             o_cand_drop,
     output logic     [LANES-1:0][SLOT_W-1:0] o_cand_slot,
@@ -167,96 +165,59 @@ module epm_host_rsp_buf
   // ---- Candidates ----
   // A line needs a response credit of its host. A line to be dropped, and every
   // line while the port flushes, needs none and goes ahead of the latency class.
-  // Each lane's candidate is picked a cycle ahead into registers, leaving out
-  // the slot taken in the current cycle, and its credit is checked again when
-  // it is offered.
   for (genvar l = 0; l < LANES; l++) begin : g_cand
-    logic     [BUF_SLOTS-1:0] eligible;
-    logic     [BUF_SLOTS-1:0] first;
-    logic     [BUF_SLOTS-1:0] unused_first_grant;
-    logic     [BUF_SLOTS-1:0] unused_all_grant;
-    logic     [   SLOT_W-1:0] first_index;
-    logic     [   SLOT_W-1:0] all_index;
-    logic                     first_valid;
-    logic                     all_valid;
-    logic     [   SLOT_W-1:0] pick;
-    logic                     cand_valid_r;
-    logic                     cand_lat_r;
-    logic     [   SLOT_W-1:0] cand_slot_r;
-    logic     [   HOST_W-1:0] cand_host_r;
-    epm_tag_t                 cand_tag_r;
-    logic                     cand_poison_r;
-    logic                     cand_drop_r;
+    logic [BUF_SLOTS-1:0] eligible;
+    logic [BUF_SLOTS-1:0] first;
+    logic [BUF_SLOTS-1:0] unused_first_grant;
+    logic [BUF_SLOTS-1:0] unused_all_grant;
+    logic [   SLOT_W-1:0] first_index;
+    logic [   SLOT_W-1:0] all_index;
+    logic                 first_valid;
+    logic                 all_valid;
 
     always_comb begin
       for (int s = 0; s < BUF_SLOTS; s++) begin
         logic mine;
         logic discard;
 
-        mine = pending_r[s] && ((LANES == 1) || (lane_r[s] == LANE_IDX_W'(l))) &&
-            !(i_take[l] && (cand_slot_r == SLOT_W'(s)));
-        discard = drop_r[s] || i_flush;
-        eligible[s] = mine && (discard || i_credit_any[host_r[s]]);
-        first[s] = eligible[s] && (discard || lat_r[s]);
+        mine        = pending_r[s] && ((LANES == 1) || (lane_r[s] == LANE_IDX_W'(l)));
+        discard     = drop_r[s] || i_flush;
+        eligible[s] = mine && (discard || i_credit_ok[l][host_r[s]]);
+        first[s]    = eligible[s] && (discard || lat_r[s]);
       end
     end
 
-    epm_host_rr_pick #(
+    epm_rr_arb #(
         .N(BUF_SLOTS)
     ) u_arb_first (
-        .i_clk          (i_clk),
-        .i_rst_n        (i_rst_n),
-        .i_req          (first),
-        .i_advance      (i_take[l] && cand_lat_r),
-        .i_advance_index(cand_slot_r),
-        .o_grant        (unused_first_grant),
-        .o_grant_index  (first_index),
-        .o_grant_valid  (first_valid)
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_req        (first),
+        .i_advance    (i_take[l] && first_valid),
+        .o_grant      (unused_first_grant),
+        .o_grant_index(first_index),
+        .o_grant_valid(first_valid)
     );
 
-    epm_host_rr_pick #(
+    epm_rr_arb #(
         .N(BUF_SLOTS)
     ) u_arb_all (
-        .i_clk          (i_clk),
-        .i_rst_n        (i_rst_n),
-        .i_req          (eligible),
-        .i_advance      (i_take[l] && !cand_lat_r),
-        .i_advance_index(cand_slot_r),
-        .o_grant        (unused_all_grant),
-        .o_grant_index  (all_index),
-        .o_grant_valid  (all_valid)
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_req        (eligible),
+        .i_advance    (i_take[l] && !first_valid),
+        .o_grant      (unused_all_grant),
+        .o_grant_index(all_index),
+        .o_grant_valid(all_valid)
     );
 
-    assign pick = first_valid ? first_index : all_index;
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        cand_valid_r <= 1'b0;
-      end else begin
-        cand_valid_r <= all_valid;
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (all_valid) begin
-        cand_lat_r    <= first_valid;
-        cand_slot_r   <= pick;
-        cand_host_r   <= host_r[pick];
-        cand_tag_r    <= tag_r[pick];
-        cand_poison_r <= poison_r[pick];
-        cand_drop_r   <= drop_r[pick];
-      end
-    end
-
-    assign o_cand_valid[l] = cand_valid_r &&
-        (cand_drop_r || i_flush || i_credit_ok[l][cand_host_r]);
-    assign o_cand_any[l] = all_valid;
-    assign o_cand_lat[l] = cand_lat_r || i_flush;
-    assign o_cand_slot[l] = cand_slot_r;
-    assign o_cand_drop[l] = cand_drop_r || i_flush;
-    assign o_cand_host[l] = cand_host_r;
-    assign o_cand_tag[l] = cand_tag_r;
-    assign o_cand_poison[l] = cand_poison_r;
+    assign o_cand_valid[l]  = all_valid;
+    assign o_cand_lat[l]    = first_valid;
+    assign o_cand_slot[l]   = first_valid ? first_index : all_index;
+    assign o_cand_drop[l]   = drop_r[o_cand_slot[l]] || i_flush;
+    assign o_cand_host[l]   = host_r[o_cand_slot[l]];
+    assign o_cand_tag[l]    = tag_r[o_cand_slot[l]];
+    assign o_cand_poison[l] = poison_r[o_cand_slot[l]];
   end
 
   // ---- Bank reads ----

@@ -29,9 +29,8 @@ module epm_host_rsp_lane
     input logic           [HOST_W-1:0] i_err_host,
     input epm_tag_t                    i_err_tag,
 
-    // Response credits as this lane sees them, and any credit left
+    // Response credits as this lane sees them
     input logic [HOSTS-1:0] i_credit_ok,
-    input logic [HOSTS-1:0] i_credit_any,
 
     // Tag table
     input  logic     [ HOSTS-1:0][TAGS-1:0] i_pending,
@@ -47,7 +46,6 @@ module epm_host_rsp_lane
 
     // Response buffer
     input  logic                       i_line_cand_valid,
-    input  logic                       i_line_cand_any,
     input  logic                       i_line_cand_lat,
     input  logic                       i_line_cand_drop,
     input  logic          [SLOT_W-1:0] i_line_cand_slot,
@@ -123,10 +121,6 @@ module epm_host_rsp_lane
   // ---- Error store ----
   // Holds decoder errors until their host has a response credit. Each holds a
   // request credit, so the pool size bounds the store.
-  // Candidates of every category are picked a cycle ahead into registers, and
-  // the final pick reads only those, to keep the response credits and the
-  // searches over tags and slots out of the cycle that updates them. A pick
-  // leaves out the candidate taken in the same cycle.
   logic     [ ERRORS-1:0]             error_valid_r;
   logic     [ ERRORS-1:0]             error_valid_nxt;
   logic     [ ERRORS-1:0][HOST_W-1:0] error_host_r;
@@ -145,18 +139,9 @@ module epm_host_rsp_lane
   logic     [ERROR_W-1:0]             error_all_index;
   logic                               error_first_valid;
   logic                               error_all_valid;
-  logic     [ERROR_W-1:0]             error_pick;
   logic     [ERROR_W-1:0]             error_sel;
   logic                               error_store;
   logic                               error_take;
-  logic                               error_cand_valid_r;
-  logic                               error_cand_lat_r;
-  logic     [ERROR_W-1:0]             error_cand_index_r;
-  logic     [ HOST_W-1:0]             error_cand_host_r;
-  epm_tag_t                           error_cand_tag_r;
-  logic     [  OPC_W-1:0]             error_cand_opcode_r;
-  logic                               error_cand_malformed_r;
-  logic                               error_ok;
 
   epm_pick_first #(
       .N(ERRORS)
@@ -170,60 +155,35 @@ module epm_host_rsp_lane
   assign error_store = i_dec_err.valid && !i_flush;
 
   for (genvar e = 0; e < ERRORS; e++) begin : g_error_eligible
-    assign error_eligible[e] = error_valid_r[e] && i_credit_any[error_host_r[e]] && !i_flush &&
-        !(error_take && (error_cand_index_r == ERROR_W'(e)));
-    assign error_first[e] = error_eligible[e] && error_lat_r[e];
+    assign error_eligible[e] = error_valid_r[e] && i_credit_ok[error_host_r[e]] && !i_flush;
+    assign error_first[e]    = error_eligible[e] && error_lat_r[e];
   end
 
-  epm_host_rr_pick #(
+  epm_rr_arb #(
       .N(ERRORS)
   ) u_arb_error_first (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_req          (error_first),
-      .i_advance      (error_take && error_cand_lat_r),
-      .i_advance_index(error_cand_index_r),
-      .o_grant        (unused_error_first_grant),
-      .o_grant_index  (error_first_index),
-      .o_grant_valid  (error_first_valid)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req        (error_first),
+      .i_advance    (error_take && error_first_valid),
+      .o_grant      (unused_error_first_grant),
+      .o_grant_index(error_first_index),
+      .o_grant_valid(error_first_valid)
   );
 
-  epm_host_rr_pick #(
+  epm_rr_arb #(
       .N(ERRORS)
   ) u_arb_error_all (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_req          (error_eligible),
-      .i_advance      (error_take && !error_cand_lat_r),
-      .i_advance_index(error_cand_index_r),
-      .o_grant        (unused_error_all_grant),
-      .o_grant_index  (error_all_index),
-      .o_grant_valid  (error_all_valid)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req        (error_eligible),
+      .i_advance    (error_take && !error_first_valid),
+      .o_grant      (unused_error_all_grant),
+      .o_grant_index(error_all_index),
+      .o_grant_valid(error_all_valid)
   );
 
-  assign error_pick = error_first_valid ? error_first_index : error_all_index;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      error_cand_valid_r <= 1'b0;
-    end else begin
-      error_cand_valid_r <= error_all_valid && !i_flush;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (error_all_valid) begin
-      error_cand_lat_r       <= error_first_valid;
-      error_cand_index_r     <= error_pick;
-      error_cand_host_r      <= error_host_r[error_pick];
-      error_cand_tag_r       <= error_tag_r[error_pick];
-      error_cand_opcode_r    <= error_opcode_r[error_pick];
-      error_cand_malformed_r <= error_malformed_r[error_pick];
-    end
-  end
-
-  assign error_ok  = error_cand_valid_r && !i_flush && i_credit_ok[error_cand_host_r];
-  assign error_sel = error_cand_index_r;
+  assign error_sel = error_first_valid ? error_first_index : error_all_index;
 
   always_comb begin
     error_valid_nxt = error_valid_r;
@@ -271,18 +231,12 @@ module epm_host_rsp_lane
   logic     [ TAG_W-1:0] tag_all_index;
   logic                  tag_first_valid;
   logic                  tag_all_valid;
-  logic     [  TAGS-1:0] row_skip;
   epm_tag_t              short_tag;
+  logic                  short_valid;
   logic                  short_take;
-  logic                  short_cand_valid_r;
-  logic                  short_cand_lat_r;
-  logic                  short_cand_host_first_r;
-  logic     [HOST_W-1:0] short_cand_host_r;
-  epm_tag_t              short_cand_tag_r;
-  logic                  short_ok;
 
-  assign host_first = i_pending_lat & i_credit_any;
-  assign host_all   = i_pending_any & i_credit_any;
+  assign host_first = i_pending_lat & i_credit_ok;
+  assign host_all   = i_pending_any & i_credit_ok;
 
   if (HOSTS > 1) begin : g_host_arb
     logic [ HOSTS-1:0] unused_host_first_grant;
@@ -290,30 +244,28 @@ module epm_host_rsp_lane
     logic [HOST_W-1:0] host_first_index;
     logic [HOST_W-1:0] host_all_index;
 
-    epm_host_rr_pick #(
+    epm_rr_arb #(
         .N(HOSTS)
     ) u_arb_host_first (
-        .i_clk          (i_clk),
-        .i_rst_n        (i_rst_n),
-        .i_req          (host_first),
-        .i_advance      (short_take && short_cand_host_first_r),
-        .i_advance_index(short_cand_host_r),
-        .o_grant        (unused_host_first_grant),
-        .o_grant_index  (host_first_index),
-        .o_grant_valid  (host_first_valid)
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_req        (host_first),
+        .i_advance    (short_take && host_first_valid),
+        .o_grant      (unused_host_first_grant),
+        .o_grant_index(host_first_index),
+        .o_grant_valid(host_first_valid)
     );
 
-    epm_host_rr_pick #(
+    epm_rr_arb #(
         .N(HOSTS)
     ) u_arb_host_all (
-        .i_clk          (i_clk),
-        .i_rst_n        (i_rst_n),
-        .i_req          (host_all),
-        .i_advance      (short_take && !short_cand_host_first_r),
-        .i_advance_index(short_cand_host_r),
-        .o_grant        (unused_host_all_grant),
-        .o_grant_index  (host_all_index),
-        .o_grant_valid  (host_all_valid)
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_req        (host_all),
+        .i_advance    (short_take && !host_first_valid),
+        .o_grant      (unused_host_all_grant),
+        .o_grant_index(host_all_index),
+        .o_grant_valid(host_all_valid)
     );
 
     assign host_sel = host_first_valid ? host_first_index : host_all_index;
@@ -323,57 +275,35 @@ module epm_host_rsp_lane
     assign host_sel         = '0;
   end
 
-  assign row_skip = (short_take && (short_cand_host_r == host_sel)) ?
-      (TAGS'(1) << short_cand_tag_r) : '0;
-  assign row_all = host_all_valid ? (i_pending[host_sel] & ~row_skip) : '0;
+  assign row_all   = host_all_valid ? i_pending[host_sel] : '0;
   assign row_first = row_all & i_tag_lat[host_sel];
 
-  epm_host_rr_pick #(
+  epm_rr_arb #(
       .N(TAGS)
   ) u_arb_tag_first (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_req          (row_first),
-      .i_advance      (short_take && short_cand_lat_r),
-      .i_advance_index(short_cand_tag_r),
-      .o_grant        (unused_tag_first_grant),
-      .o_grant_index  (tag_first_index),
-      .o_grant_valid  (tag_first_valid)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req        (row_first),
+      .i_advance    (short_take && tag_first_valid),
+      .o_grant      (unused_tag_first_grant),
+      .o_grant_index(tag_first_index),
+      .o_grant_valid(tag_first_valid)
   );
 
-  epm_host_rr_pick #(
+  epm_rr_arb #(
       .N(TAGS)
   ) u_arb_tag_all (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_req          (row_all),
-      .i_advance      (short_take && !short_cand_lat_r),
-      .i_advance_index(short_cand_tag_r),
-      .o_grant        (unused_tag_all_grant),
-      .o_grant_index  (tag_all_index),
-      .o_grant_valid  (tag_all_valid)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req        (row_all),
+      .i_advance    (short_take && !tag_first_valid),
+      .o_grant      (unused_tag_all_grant),
+      .o_grant_index(tag_all_index),
+      .o_grant_valid(tag_all_valid)
   );
 
-  assign short_tag = tag_first_valid ? tag_first_index : tag_all_index;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      short_cand_valid_r <= 1'b0;
-    end else begin
-      short_cand_valid_r <= tag_all_valid && !i_flush;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (tag_all_valid) begin
-      short_cand_lat_r        <= tag_first_valid;
-      short_cand_host_first_r <= host_first_valid;
-      short_cand_host_r       <= host_sel;
-      short_cand_tag_r        <= short_tag;
-    end
-  end
-
-  assign short_ok = short_cand_valid_r && !i_flush && i_credit_ok[short_cand_host_r];
+  assign short_tag   = tag_first_valid ? tag_first_index : tag_all_index;
+  assign short_valid = tag_all_valid && !i_flush;
 
   // ---- Category choice ----
   // Latency-class candidates of any category go first. Within a class the
@@ -389,11 +319,11 @@ module epm_host_rsp_lane
   logic [     1:0] cat_sel;
 
   assign cat_valid[CAT_LINE]  = i_line_cand_valid;
-  assign cat_valid[CAT_SHORT] = short_ok;
-  assign cat_valid[CAT_ERROR] = error_ok;
+  assign cat_valid[CAT_SHORT] = short_valid;
+  assign cat_valid[CAT_ERROR] = error_all_valid;
   assign cat_first[CAT_LINE]  = i_line_cand_valid && i_line_cand_lat;
-  assign cat_first[CAT_SHORT] = short_ok && short_cand_lat_r;
-  assign cat_first[CAT_ERROR] = error_ok && error_cand_lat_r;
+  assign cat_first[CAT_SHORT] = short_valid && tag_first_valid;
+  assign cat_first[CAT_ERROR] = error_first_valid;
 
   epm_rr_arb #(
       .N(CATS)
@@ -442,8 +372,8 @@ module epm_host_rsp_lane
     pick_opcode = OPC_READ;
     pick_status = STS_OK;
     pick_poison = 1'b0;
-    pick_host   = short_cand_host_r;
-    pick_tag    = short_cand_tag_r;
+    pick_host   = host_sel;
+    pick_tag    = short_tag;
     pick_marked = 1'b1;
     unique case (cat_sel)
       2'(CAT_LINE): begin
@@ -454,32 +384,30 @@ module epm_host_rsp_lane
         pick_marked = !i_line_cand_drop;
       end
       2'(CAT_SHORT): begin
-        pick_opcode = i_tag_write[short_cand_host_r][short_cand_tag_r] ? OPC_WRITE : OPC_READ;
-        pick_status = i_tag_error[short_cand_host_r][short_cand_tag_r] ? STS_ACCESS : STS_OK;
+        pick_opcode = i_tag_write[host_sel][short_tag] ? OPC_WRITE : OPC_READ;
+        pick_status = i_tag_error[host_sel][short_tag] ? STS_ACCESS : STS_OK;
       end
       2'(CAT_ERROR): begin
-        pick_opcode = error_cand_opcode_r;
-        pick_status = error_cand_malformed_r ? STS_MALFORMED : STS_ACCESS;
-        pick_host   = error_cand_host_r;
-        pick_tag    = error_cand_tag_r;
-        pick_marked = !error_cand_malformed_r;
+        pick_opcode = error_opcode_r[error_sel];
+        pick_status = error_malformed_r[error_sel] ? STS_MALFORMED : STS_ACCESS;
+        pick_host   = error_host_r[error_sel];
+        pick_tag    = error_tag_r[error_sel];
+        pick_marked = !error_malformed_r[error_sel];
       end
       default: ;
     endcase
   end
 
   // The in-flight tag clears when the response is taken, because the host
-  // cannot reuse the tag before the response reaches it. A bypass happens only
-  // in a cycle without a take, so the take selects the tag and the late bypass
-  // only validates it.
+  // cannot reuse the tag before the response reaches it.
   assign o_take_valid     = (take && pick_marked) || i_bypass;
   assign o_take_short     = short_take;
-  assign o_take_host      = take ? pick_host : line_host;
-  assign o_take_tag       = take ? pick_tag : i_line.tag;
+  assign o_take_host      = i_bypass ? line_host : pick_host;
+  assign o_take_tag       = i_bypass ? i_line.tag : pick_tag;
   assign o_rsp_take_valid = (take && (pick_kind != KIND_DROP)) || i_bypass;
   assign o_rsp_take_host  = o_take_host;
   assign o_error_return   = error_take;
-  assign o_error_host     = error_cand_host_r;
+  assign o_error_host     = error_host_r[error_sel];
   assign o_error_lat      = error_lat_r[error_sel];
 
   // ---- Stage 1, slot read ----
@@ -591,10 +519,8 @@ module epm_host_rsp_lane
   end
 
   // ---- Push ----
-  // Waiting responses that are not yet candidates also hold the bypass off
-  assign o_bypass_open = !i_flush && !s1_valid_r && !s2_valid_r && !cat_all_valid && !i_rsp_full &&
-      !host_all_valid && !error_all_valid && !i_line_cand_any;
-  assign o_rsp_push = s2_push || i_bypass;
+  assign o_bypass_open = !i_flush && !s1_valid_r && !s2_valid_r && !cat_all_valid && !i_rsp_full;
+  assign o_rsp_push    = s2_push || i_bypass;
 
   always_comb begin
     o_rsp_data = '0;
@@ -682,7 +608,7 @@ module epm_host_rsp_lane
   logic unused_inputs;
 
   assign unused_inputs = ^{i_dec_err.lane, i_dec_err.host, i_dec_err.status, i_line.cls, i_hint,
-                           host_first_valid, short_cand_host_first_r, s2_bank_r};
+                           host_first_valid, s2_bank_r};
 
   // ---- Assertions ----
 `ifndef SYNTHESIS
