@@ -320,7 +320,9 @@ The free counts seen by stage A are taken in stage B, a cycle ahead of the
 allocation. A request that the recheck drops (ACCESS, a stale header, or a
 dropped scrub write-back) takes no entry, and its count is given back in the
 allocation cycle. A dropped write still writes its data into the free slot
-picked in stage B, and that slot stays free. Write completions, rejects, the
+picked in stage B, and that slot stays free. Freed and dropped write entries are
+given back to the write count one cycle later, so the write count can be lower
+than the free entries for a cycle but never higher. Write completions, rejects, the
 retire of a rejected read and the access error report leave in the allocation
 cycle.
 
@@ -330,9 +332,12 @@ tracker looks the read entry up when the data path output is free for that line
 (empty, or its line taken in that cycle). The looked-up fields (route, host, tag,
 class, device address, scrub bit and lane generation) are registered and held
 until the next lookup. In the line's cycle the tracker compares the generation
-with the lane's, arbitrates the lanes and selects the line. A line that needs
-correction comes two cycles after its index instead of one, and the data path
-offers no index in between, so the fields stay held for it.
+with a register of the lane's, which follows a port's flip by one cycle. A port
+takes no line from the cycle of its flip until its flush ends, so an old line is
+dropped one cycle after the flip. The tracker then arbitrates the lanes and
+selects the line. A line that needs correction comes two cycles after its index
+instead of one, and the data path offers no index in between, so the fields stay
+held for it.
 
 Every entry records the drain epoch of its admission and the generation of its
 lane. Both are sampled in stage B and travel with the request register, which

@@ -552,7 +552,8 @@ package epm_pool_model_pkg;
         if (lines[dline].writes[index].done == NEVER) return 1'b0;
       end
       legal_writes(dline, now, now, STREAM_NONE, found);
-      if (found.size() != 1 || found[0].is_clear) return 1'b0;
+      // A lone optional write may not have landed over data the model never saw
+      if (found.size() != 1 || found[0].is_clear || found[0].optional) return 1'b0;
       value = found[0].data;
       return 1'b1;
     endfunction

@@ -506,9 +506,8 @@ module epm_tracker
   for (genvar lane = 0; lane < NLANES; lane++) begin : g_lane_checks
     a_line_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_line_valid[lane] && !i_line_ready[lane] |=> o_line_valid[lane] || $changed(
-        i_lane_gen[lane]
-    ))
+      o_line_valid[lane] && !i_line_ready[lane] |=> o_line_valid[lane] ||
+        ($past(i_lane_gen[lane]) != $past(i_lane_gen[lane], 2)))
     else $error("epm_tracker: line to lane %0d withdrawn before it was taken", lane);
   end
 `endif

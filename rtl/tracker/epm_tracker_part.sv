@@ -403,16 +403,15 @@ module epm_tracker_part
   // ---- Free counts ----
   // An entry is counted as taken from stage B, a cycle before its allocation,
   // and given back in the allocation cycle if the recheck drops the request.
-  // The sums are formed from early signals, and the drop and the line free
-  // only select among them. Pin is one-hot, so at most one pinned write is
-  // taken back from the write sum.
+  // The read sums are formed from early signals, and the drop and the line
+  // free only select among them.
   logic [ENTRY_W:0] free_read_r;
   logic [ENTRY_W:0] free_write_r;
   logic [ENTRY_W:0] read_kept;
   logic [ENTRY_W:0] read_returned;
   logic [ENTRY_W:0] read_returned_two;
+  logic [ENTRY_W:0] write_back_r;
   logic [ENTRY_W:0] write_sum;
-  logic [ENTRY_W:0] write_kept;
   logic             read_dropped;
   logic             write_dropped;
 
@@ -421,22 +420,25 @@ module epm_tracker_part
   assign read_kept = reserve_read ? (free_read_r - 1'b1) : free_read_r;
   assign read_returned = reserve_read ? free_read_r : (free_read_r + 1'b1);
   assign read_returned_two = reserve_read ? (free_read_r + 1'b1) : (free_read_r + (ENTRY_W + 1)'(2));
-  assign write_sum = free_write_r + (ENTRY_W + 1)'($countones(
-      freed_early
-  )) - (ENTRY_W + 1)'((freed_early & pin) != '0);
-  assign write_kept = reserve_write ? (write_sum - 1'b1) : write_sum;
+
+  // Freed and dropped write entries are given back a cycle late. The free
+  // count to stage A then lags the entries by a cycle, which only holds a
+  // request back, and the drop and pin decisions stay off the count adder.
+  assign write_sum = free_write_r + write_back_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       free_read_r  <= (ENTRY_W + 1)'(ENTRIES);
       free_write_r <= (ENTRY_W + 1)'(ENTRIES);
+      write_back_r <= '0;
     end else begin
       unique case ({i_line_free, read_dropped})
         2'b00:   free_read_r <= read_kept;
         2'b11:   free_read_r <= read_returned_two;
         default: free_read_r <= read_returned;
       endcase
-      free_write_r <= write_dropped ? (write_kept + 1'b1) : write_kept;
+      free_write_r <= reserve_write ? (write_sum - 1'b1) : write_sum;
+      write_back_r <= (ENTRY_W + 1)'($countones(write_freed)) + (ENTRY_W + 1)'(write_dropped);
     end
   end
 
@@ -448,7 +450,19 @@ module epm_tracker_part
   // lookup, which the data path offers only once the line has been taken.
   // The lane generations are compared when the line arrives, one per lane.
   logic [NLANES-1:0] line_current;
+  logic [NLANES-1:0] lane_gen_r;
   logic [ENTRIES-1:0] read_old;
+
+  // The generation is compared from a register, a cycle after the port
+  // flips it. The port starts its flush in the cycle of the flip and takes
+  // no line then, so an old line is dropped in the next cycle instead.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lane_gen_r <= '0;
+    end else begin
+      lane_gen_r <= i_lane_gen;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -475,7 +489,7 @@ module epm_tracker_part
     end
   end
 
-  assign line_current       = ~(i_lane_gen ^ {NLANES{line_gen_r}});
+  assign line_current       = ~(lane_gen_r ^ {NLANES{line_gen_r}});
 
   assign o_line_index       = line_index_r;
   assign o_line_entry_valid = line_entry_valid_r;
@@ -593,7 +607,8 @@ module epm_tracker_part
   else $error("epm_tracker_part: free read count does not match the entries");
 
   a_free_write_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(free_write_r) == $countones(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(free_write_r) + int'(write_back_r) ==
+      $countones(
       ~write_valid_r
   ) - int'(req_valid_r && req_write_r))
   else $error("epm_tracker_part: free write count does not match the entries");

@@ -173,6 +173,9 @@ module tb_epm_tracker;
   int flip_rejects = 0;
   int rd_dropped[SC];
   int wr_dropped[SC];
+  // Freed and dropped write entries reach the free count a cycle later still
+  int wr_freed_last[SC];
+  int wr_dropped_last[SC];
 
   int ready_index[SC][$];
   epm_line_t ready_data[SC][$];
@@ -1003,8 +1006,9 @@ module tb_epm_tracker;
         end
       end
 
+      // A port takes no line while it flushes, from the cycle of its flip on
       for (int lane = 0; lane < NLANES; lane++) begin
-        line_ready[lane] = (rng.below(100) < 70);
+        line_ready[lane] = !lane_flushing[lane] && (rng.below(100) < 70);
       end
     end
   end
@@ -1130,12 +1134,13 @@ module tb_epm_tracker;
              ENTRIES - rd_count[sc] - rd_dropped[sc]
              ));
       end
-      if (free_write[sc] != (ENTRY_W + 1)'(ENTRIES - wr_count[sc] - wr_dropped[sc])) begin
+      if (free_write[sc] != (ENTRY_W + 1)'(ENTRIES - wr_count[sc] - wr_dropped[sc] -
+                                            wr_freed_last[sc] - wr_dropped_last[sc])) begin
         fail($sformatf(
              "free write count %0d on subchannel %0d, expected %0d",
              free_write[sc],
              sc,
-             ENTRIES - wr_count[sc] - wr_dropped[sc]
+             ENTRIES - wr_count[sc] - wr_dropped[sc] - wr_freed_last[sc] - wr_dropped_last[sc]
              ));
       end
     end
@@ -1146,6 +1151,7 @@ module tb_epm_tracker;
     if (wr_done[sc][w] && wr_pins[sc][w] == 0) begin
       wr_live[sc][w] = 1'b0;
       wr_count[sc]--;
+      wr_freed_last[sc]++;
       live_epoch[wr_epoch[sc][w]]--;
       if (youngest_write.exists(wr_key[sc][w]) && youngest_write[wr_key[sc][w]] == w) begin
         youngest_write.delete(wr_key[sc][w]);
@@ -1155,6 +1161,7 @@ module tb_epm_tracker;
   endtask
 
   task automatic monitor_issue();
+    wr_freed_last = '{default: 0};
     for (int sc = 0; sc < SC; sc++) begin
       int index;
       index = int'(col_issue[sc].index);
@@ -1321,8 +1328,9 @@ module tb_epm_tracker;
     rsp_expect    = '0;
     reject_expect = '0;
     clr_expect    = 1'b0;
-    rd_dropped    = '{default: 0};
-    wr_dropped    = '{default: 0};
+    wr_dropped_last = wr_dropped;
+    rd_dropped      = '{default: 0};
+    wr_dropped      = '{default: 0};
 
     // Allocation of the requests that passed stage B a cycle ago
     allocating = '0;
