@@ -306,25 +306,42 @@ RD of its read. A read is never freed before its RD, so no bit can outlive its
 read. One request per partition passes stage B a cycle, so the request in the
 register is never on the line of the request in stage B.
 
-Stage B reads the extent entry and the clear-map bits of each request into
-registers, and the recheck uses them in the allocation cycle. Table writes made
-in the cycle of the read (an entry written by a command, a finished clear, a map
-started or a region completed) are forwarded into the read, so the recheck sees
-the table as it stands at the end of stage B. A host request whose read falls in
-the cycle of its extent's drain epoch flip is rejected as stale, like the
-requests already in the pool. The clear slots themselves are compared in the
-allocation cycle, because they change only with the map writes that are
-forwarded.
+Stage B reads the extent entry of each request into a register, and the recheck
+uses it in the allocation cycle. Table writes made in the cycle of the read (an
+entry written by a command, a finished clear, a map started or a region
+completed) are forwarded into the read, so the recheck sees the table as it
+stands at the end of stage B. A host request whose read falls in the cycle of
+its extent's drain epoch flip is rejected as stale, like the requests already in
+the pool.
+
+The zero-fill decision is also made in stage B and registered, against the clear
+slots as they stand after that cycle. A clear slot changes in four ways, and
+each is visible in stage B:
+
+- A map start makes its slot active on the extent that the same cycle writes as
+  Clearing, so the slot's extent is taken from that entry write.
+- A finish sets the last bit of the map, and its extent is never zero filled
+  from that cycle on.
+- A stop or a reserve writes the slot's extent out of Clearing, so the recheck
+  drops the host request or the scrub write-back, and serves a scrub read by
+  zero fill in any case.
+
+The recheck therefore reads no clear slot, and a simulation assertion compares
+the registered decision with the clear slots of the allocation cycle for every
+request whose extent is Active or Clearing.
 
 The free counts seen by stage A are taken in stage B, a cycle ahead of the
 allocation. A request that the recheck drops (ACCESS, a stale header, or a
-dropped scrub write-back) takes no entry, and its count is given back in the
+dropped scrub write-back) takes no entry. Its read entry is given back in the
 allocation cycle. A dropped write still writes its data into the free slot
 picked in stage B, and that slot stays free. Freed and dropped write entries are
-given back to the write count one cycle later, so the write count can be lower
-than the free entries for a cycle but never higher. Write completions, rejects, the
-retire of a rejected read and the access error report leave in the allocation
-cycle.
+given back to the write count one cycle later, from registered terms (the number
+of writes free of data and pins, the one of them pinned in that cycle, and the
+drop), so the adder of the write count sees no recheck result. The write count
+can therefore be lower than the free entries for a cycle but never higher, and
+the slot pick reads the entries themselves, so a write entry is never allocated
+twice. Write completions, rejects, the retire of a rejected read and the access
+error report leave in the allocation cycle.
 
 A line leaves the tracker in the cycle the data path offers it. The data path
 sends the entry index of its next line a cycle ahead, from registers, and the
@@ -334,7 +351,8 @@ class, device address, scrub bit and lane generation) are registered and held
 until the next lookup. In the line's cycle the tracker compares the generation
 with a register of the lane's, which follows a port's flip by one cycle. A port
 takes no line from the cycle of its flip until its flush ends, so an old line is
-dropped one cycle after the flip. The tracker then arbitrates the lanes and
+offered but not taken in the cycle of the flip, and dropped in the next. An
+assertion checks that no lane takes a line in the cycle its generation flips. The tracker then arbitrates the lanes and
 selects the line. A line that needs correction comes two cycles after its index
 instead of one, and the data path offers no index in between, so the fields stay
 held for it.

@@ -1234,8 +1234,9 @@ admission stage B, in the cycle in which its tracker entry is allocated, and the
 write completion of a host write leaves admission in that same cycle. A read served from a buffered write or by zero
 fill never enters the queue. A request leaves the queue when its RD or WR issues.
 An entry counts as taken from the request's stage B cycle. A request that stage B
-rejects, and a dropped scrub write-back, take no entry and leave the free counts
-of the condition below unchanged.
+rejects, and a dropped scrub write-back, take no entry. A read entry counts as free
+again from the cycle after the one in which it is freed or its request is dropped,
+and a write entry from one cycle later still.
 Zero writes of the clear and scrub requests are queued like host requests of the
 bandwidth class.
 

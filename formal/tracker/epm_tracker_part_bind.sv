@@ -23,7 +23,7 @@ bind epm_tracker_part epm_tracker_part_props #(
     .i_write_valid (write_valid_r),
     .i_write_freed (write_freed),
     .i_free_read   (o_free_read),
-    .i_free_write  ((ENTRY_W + 1)'(o_free_write + write_back_r)),
+    .i_free_write  ((ENTRY_W + 1)'(o_free_write + write_back)),
     .i_read_forward(read_forward),
     .i_tail_index  (tail_index),
     .i_sched_read  (o_sched_alloc.valid && !o_sched_alloc.is_write),

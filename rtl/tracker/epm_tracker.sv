@@ -74,7 +74,7 @@ module epm_tracker
   endfunction
 
   // ---- Stage B table reads ----
-  // Stage B reads the extent entry and the clear-map bits of each request into
+  // Stage B reads the extent entry and the clear state of each request into
   // registers, and the recheck uses them in the next cycle, where the
   // partition allocates. Table writes of the read's own cycle are forwarded,
   // so the recheck sees the table as it stands at the end of stage B. A
@@ -83,7 +83,7 @@ module epm_tracker
   logic            [1:0]                  check_valid_r;
   epm_dec_req_t    [1:0]                  check_req_r;
   epm_extent_t     [1:0]                  check_entry_r;
-  logic            [1:0][CLEAR_SLOTS-1:0] check_map_r;
+  logic            [1:0]                  check_zero_r;
   logic            [1:0]                  check_flip_r;
   logic            [1:0]                  check_gen_r;
 
@@ -115,6 +115,34 @@ module epm_tracker
       end
     end
 
+    // Zero fill is decided here from the clear slots as they stand after
+    // this cycle, so that the recheck reads no clear slot. A slot changes only
+    // at a map start, which writes its extent as Clearing, at a finish, which
+    // sets the last map bit, and at a stop or a reserve, which moves its
+    // extent out of Clearing, so that the recheck drops the request anyway.
+    logic read_zero;
+
+    always_comb begin
+      read_zero = 1'b0;
+      for (int slot = 0; slot < CLEAR_SLOTS; slot++) begin
+        logic           active;
+        epm_extent_id_t extent;
+
+        active = i_clear_active[slot];
+        extent = i_clear_extent[slot];
+        if (i_update.map_start && (i_update.map_start_slot == CLEAR_SLOT_W'(slot))) begin
+          active = 1'b1;
+          extent = i_update.entry_extent;
+        end
+        if (active && (extent == i_adm_req[k].extent) && !read_map[slot]) begin
+          read_zero = 1'b1;
+        end
+      end
+      if (i_update.finish && (i_update.finish_extent == i_adm_req[k].extent)) begin
+        read_zero = 1'b0;
+      end
+    end
+
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         check_valid_r[k] <= 1'b0;
@@ -126,7 +154,7 @@ module epm_tracker
     always_ff @(posedge i_clk) begin
       check_req_r[k]   <= i_adm_req[k];
       check_entry_r[k] <= read_entry;
-      check_map_r[k]   <= read_map;
+      check_zero_r[k]  <= read_zero;
       check_flip_r[k]  <= i_update.flip && (i_update.flip_extent == i_adm_req[k].extent);
       check_gen_r[k]   <= i_lane_gen[i_adm_req[k].lane[LANE_INDEX_W-1:0]];
     end
@@ -135,8 +163,7 @@ module epm_tracker
   // ---- Recheck ----
   // Host requests are rechecked against the extent table, and reads are zero
   // filled against the clear maps, because either can change while a request
-  // waits in QoS. The clear slots are compared live, since they change only
-  // together with the map writes forwarded above.
+  // waits in QoS.
   logic [1:0] host_request;
   logic [1:0] owner_ok;
   logic [1:0] reject;
@@ -157,15 +184,7 @@ module epm_tracker
     assign reject[k] = check_valid_r[k] && host_request[k] &&
         (!owner_ok[k] || check_req_r[k].stale || check_flip_r[k]);
 
-    always_comb begin
-      zero_fill[k] = 1'b0;
-      for (int slot = 0; slot < CLEAR_SLOTS; slot++) begin
-        if (i_clear_active[slot] && (i_clear_extent[slot] == check_req_r[k].extent) &&
-            !check_map_r[k][slot]) begin
-          zero_fill[k] = 1'b1;
-        end
-      end
-    end
+    assign zero_fill[k] = check_zero_r[k];
 
     // A scrub request whose line lost its owner while it waited is served by
     // zero fill if a read, and dropped if a write-back.
@@ -503,12 +522,48 @@ module epm_tracker
     else $error("epm_tracker: data path line %0d is not the entry looked up for it", sc);
   end
 
+  // Zero fill decided in stage B against the clear slots of the recheck cycle
+  for (genvar k = 0; k < 2; k++) begin : g_zero_checks
+    logic [CLEAR_SLOTS-1:0] map_r;
+    logic                   zero_live;
+    logic                   owned;
+
+    always_ff @(posedge i_clk) begin
+      map_r <= g_read[k].read_map;
+    end
+
+    always_comb begin
+      zero_live = 1'b0;
+      for (int slot = 0; slot < CLEAR_SLOTS; slot++) begin
+        if (i_clear_active[slot] && (i_clear_extent[slot] == check_req_r[k].extent) &&
+            !map_r[slot]) begin
+          zero_live = 1'b1;
+        end
+      end
+    end
+
+    assign owned = (check_entry_r[k].state == EXT_ACTIVE) ||
+        (check_entry_r[k].state == EXT_CLEARING);
+
+    a_zero_fill_current :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      check_valid_r[k] && owned |-> zero_fill[k] == zero_live)
+    else $error("epm_tracker: zero fill of request %0d differs from the clear slots", k);
+  end
+
   for (genvar lane = 0; lane < NLANES; lane++) begin : g_lane_checks
     a_line_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_line_valid[lane] && !i_line_ready[lane] |=> o_line_valid[lane] ||
         ($past(i_lane_gen[lane]) != $past(i_lane_gen[lane], 2)))
     else $error("epm_tracker: line to lane %0d withdrawn before it was taken", lane);
+
+    // The lines compare the generation from a register, so an old line is
+    // still offered in the cycle of the flip
+    a_no_line_at_flip :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $changed(i_lane_gen[lane]) |-> !i_line_ready[lane])
+    else $error("epm_tracker: lane %0d took a line in the cycle its generation flipped", lane);
   end
 `endif
 

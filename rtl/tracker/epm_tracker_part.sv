@@ -410,7 +410,10 @@ module epm_tracker_part
   logic [ENTRY_W:0] read_kept;
   logic [ENTRY_W:0] read_returned;
   logic [ENTRY_W:0] read_returned_two;
-  logic [ENTRY_W:0] write_back_r;
+  logic [ENTRY_W:0] write_freed_r;
+  logic             write_pinned_r;
+  logic             write_dropped_r;
+  logic [ENTRY_W:0] write_back;
   logic [ENTRY_W:0] write_sum;
   logic             read_dropped;
   logic             write_dropped;
@@ -421,24 +424,32 @@ module epm_tracker_part
   assign read_returned = reserve_read ? free_read_r : (free_read_r + 1'b1);
   assign read_returned_two = reserve_read ? (free_read_r + 1'b1) : (free_read_r + (ENTRY_W + 1)'(2));
 
-  // Freed and dropped write entries are given back a cycle late. The free
-  // count to stage A then lags the entries by a cycle, which only holds a
-  // request back, and the drop and pin decisions stay off the count adder.
-  assign write_sum = free_write_r + write_back_r;
+  // Freed and dropped write entries are given back a cycle late, from
+  // registered terms, so that the drop and the pin stay off the count adder.
+  // The count to stage A then lags the free entries by a cycle, which only
+  // holds a request back. Pin is one-hot, so at most one write counted in
+  // the freed sum is kept.
+  assign write_back = write_freed_r - (ENTRY_W + 1)'(write_pinned_r) +
+      (ENTRY_W + 1)'(write_dropped_r);
+  assign write_sum = free_write_r + write_back;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      free_read_r  <= (ENTRY_W + 1)'(ENTRIES);
-      free_write_r <= (ENTRY_W + 1)'(ENTRIES);
-      write_back_r <= '0;
+      free_read_r     <= (ENTRY_W + 1)'(ENTRIES);
+      free_write_r    <= (ENTRY_W + 1)'(ENTRIES);
+      write_freed_r   <= '0;
+      write_pinned_r  <= 1'b0;
+      write_dropped_r <= 1'b0;
     end else begin
       unique case ({i_line_free, read_dropped})
         2'b00:   free_read_r <= read_kept;
         2'b11:   free_read_r <= read_returned_two;
         default: free_read_r <= read_returned;
       endcase
-      free_write_r <= reserve_write ? (write_sum - 1'b1) : write_sum;
-      write_back_r <= (ENTRY_W + 1)'($countones(write_freed)) + (ENTRY_W + 1)'(write_dropped);
+      free_write_r    <= reserve_write ? (write_sum - 1'b1) : write_sum;
+      write_freed_r   <= (ENTRY_W + 1)'($countones(freed_early));
+      write_pinned_r  <= ((freed_early & pin) != '0);
+      write_dropped_r <= write_dropped;
     end
   end
 
@@ -607,7 +618,7 @@ module epm_tracker_part
   else $error("epm_tracker_part: free read count does not match the entries");
 
   a_free_write_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(free_write_r) + int'(write_back_r) ==
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(free_write_r) + int'(write_back) ==
       $countones(
       ~write_valid_r
   ) - int'(req_valid_r && req_write_r))
