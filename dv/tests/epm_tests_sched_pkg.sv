@@ -577,91 +577,182 @@ package epm_tests_sched_pkg;
   // Release or Reassign in write mode with hazard-held writes
   // ==========================================================================
 
-  // A second host writes back to back to rank 1 of subchannel 0, so the bus
-  // sits in write mode with no read queued. The owner then reads four lines
-  // of rank 0 and writes them at once, so each write is held by the read of
-  // its line, which cannot issue while the bus stays in write mode. The
-  // owner's extent is released, or reassigned to the owner, with the writes
-  // still held. Section 6 drains every queued write before the command
-  // ends, so each WR must be at the DRAM by then, and each read returns the
-  // line's older data. After a Reassign the lines read as zeros, also once
-  // the restarted clear has passed their regions. No bound is given for the
-  // command, so its limit is a hang guard only. The owner's extent is still
-  // Clearing, and CLEAR_RATE keeps its reset value unless +clear_rate gives
-  // another.
+  // A second host sends a burst of writes to one row of rank 1 of
+  // subchannel 0. They drain at one per tCCD_L_WR, so their count reaches
+  // WR_HIGH and the bus is in write mode by the count before any read is
+  // queued. The owner then reads four lines of rank 0 and writes them at
+  // once, so each write is held by the read of its line. Section 12.4 keeps
+  // the bus in write mode while the free writes stay above WR_LOW, and the
+  // owner's extent is released, or reassigned to the owner, in that time.
+  // The drain then makes every free write urgent, and the held writes must
+  // not hold the bus, because they are not free. Section 6 drains every
+  // queued write before the command ends, so each WR must be at the DRAM by
+  // then, and each read returns the line's older data. After a Reassign the
+  // lines read as zeros, also once the restarted clear has passed their
+  // regions. Both age caps are at their largest, so no request is aged.
   class epm_test_release_write_mode extends epm_sched_test;
     localparam int LINES         = 4;
-    localparam int STREAM_DEPTH  = 32;
+    localparam int BURST         = 30;
     localparam int COMMAND_GUARD = 20000;
+    // A write is counted as queued only this long after its completion was
+    // seen, and a WR leaves the count as soon as it is seen at the PHY, so
+    // the count below is never above the free writes of the scheduler.
+    localparam int SEEN_CYCLES   = 8;
 
     bit reassign;
+
+    epm_host_req    burst[$];
+    epm_dram_addr_t burst_dram;
+    int             burst_sc;
 
     function new(input epm_env env, input bit reassign);
       super.new(env);
       this.reassign = reassign;
     endfunction
 
+    // Free writes of the burst that were certainly queued at a time
+    function int queued_low(input realtime at);
+      int count;
+      count = 0;
+      foreach (burst[index]) begin
+        if (burst[index].answered != 0.0 && burst[index].answered <= at - SEEN_CYCLES * CORE_PERIOD_PS) count++;
+      end
+      foreach (events[index]) begin
+        if (events[index].sc == burst_sc && events[index].cmd.cmd == CMD_WR &&
+            at_bank(events[index].cmd, burst_dram) && events[index].cmd.row == burst_dram.row &&
+            events[index].at <= at) begin
+          count--;
+        end
+      end
+      return count;
+    endfunction
+
+    function realtime last_wr_before(input int sc, input realtime at);
+      realtime last;
+      last = NEVER;
+      foreach (events[index]) begin
+        if (events[index].sc == sc && events[index].cmd.cmd == CMD_WR && events[index].at < at) last = events[index].at;
+      end
+      return last;
+    endfunction
+
     virtual task run();
-      epm_sched_stream stream;
       epm_haddr_t      lines[$];
+      epm_haddr_t      burst_lines[$];
       epm_host_req     old[$];
       epm_host_req     reads[$];
       epm_host_req     writes[$];
       epm_host_req     after[$];
       epm_extres_e     expected;
+      realtime         high_at;
+      realtime         written;
       realtime         ended;
       realtime         issued;
+      realtime         first_rd;
+      realtime         last_wr;
       int              owner;
       int              writer;
       int              waited;
-      int              stream_writes;
-      int              stream_reads;
+      int              queued;
+      int              queued_at_command;
+      int              high;
+      int              low;
+      int              turn_limit;
+      int              reads_early;
       string           name;
       owner  = mem(0);
       writer = mem(1);
       name   = reassign ? "Reassign" : "Release";
+      high   = int'(RST_WR_HIGH);
+      low    = int'(RST_WR_LOW);
       env.cycle_limit = 200_000;
       early_write(REG_CLEAR_RATE, 32'(plusarg_int("clear_rate", int'(RST_CLEAR_RATE))));
+      early_write(REG_SCHED1, {4'h0, 12'(CAP_NEVER), 4'h0, 12'(CAP_NEVER)});
       open_hosts();
       use_queues();
       bring_up_early();
 
-      // Owner lines in four rows of one bank, writer lines on the other rank
+      // Owner lines in four rows of one bank, burst lines in one row of rank 1
       for (int index = 0; index < LINES; index++) begin
         lines.push_back(line_at(owner, 0, 0, 0, 0, 1 + index, 8 + index));
       end
       clear_lines(owner, lines);
-      stream = new(writer, OPC_WRITE, CLASS_BW, STREAM_DEPTH);
-      for (int bg = 0; bg < BANK_GROUPS; bg++) begin
-        for (int col = 0; col < 64; col += 8) stream.lines.push_back(line_at(writer, 0, 1, bg, 2, 0, col));
-      end
-      clear_lines(writer, stream.lines);
+      for (int col = 0; col < BURST; col++) burst_lines.push_back(line_at(writer, 0, 1, 0, 2, 0, col));
+      burst_sc   = 0;
+      burst_dram = own_dram(writer, burst_lines[0]);
+      clear_lines(writer, burst_lines);
       foreach (lines[index]) old.push_back(send(owner, OPC_WRITE, CLASS_BW, lines[index]));
       wait_all();
       foreach (old[index]) wait_landed(own_dline(owner, old[index].addr), old[index].data);
       env.wait_cycles(500);
 
-      // Write mode, then reads and held writes of the owner
+      // Write mode by the count
       start_watch();
-      start_stream(stream);
-      env.wait_cycles(400);
+      foreach (burst_lines[index]) burst.push_back(send(writer, OPC_WRITE, CLASS_BW, burst_lines[index]));
+      high_at = NEVER;
+      for (int cycle = 0; cycle < 2000 && high_at == NEVER; cycle++) begin
+        env.wait_cycles(1);
+        if (queued_low($realtime) >= high) high_at = $realtime;
+      end
+      if (high_at == NEVER) begin
+        epm_log::error($sformatf("the burst never had %0d writes certainly queued, so write mode by the count is not shown",
+                                 high));
+      end
+
+      // Reads and held writes of the owner
       foreach (lines[index]) begin
         reads.push_back(send(owner, OPC_READ, CLASS_BW, lines[index]));
         writes.push_back(send(owner, OPC_WRITE, CLASS_BW, lines[index]));
       end
       foreach (writes[index]) wait_answer(writes[index], 40000);
-      stream_writes = count_between(0, CMD_WR, writes[0].sent, $realtime);
-      stream_reads  = count_between(0, CMD_RD, writes[0].sent, $realtime);
 
       // Command with the writes still held
+      written           = $realtime;
+      queued_at_command = queued_low(written);
       if (reassign) command_start(EXTCMD_REASSIGN, owner, own_extent(owner), 1'b0, expected);
       else command_start(EXTCMD_RELEASE, owner, own_extent(owner), 1'b0, expected);
       command_wait($sformatf("%s in write mode with held writes", name), expected, COMMAND_GUARD,
                    waited);
       ended = $realtime;
       env.fw.check_extent(own_extent(owner));
-      stream.on = 1'b0;
       wait_all();
+      stop_watch();
+
+      // The case is reached only if the command met write mode by the count
+      if (queued_at_command <= low) begin
+        epm_log::error($sformatf("only %0d burst writes were certainly queued when the %s was written, so it did not meet write mode with held writes",
+                                 queued_at_command, name));
+      end
+
+      // No RD while more than WR_LOW free writes are queued
+      reads_early = 0;
+      first_rd    = NEVER;
+      foreach (events[index]) begin
+        if (events[index].sc != 0 || events[index].cmd.cmd != CMD_RD) continue;
+        if (first_rd == NEVER) first_rd = events[index].at;
+        if (high_at != NEVER && events[index].at > high_at + 4 * CORE_PERIOD_PS) begin
+          queued = queued_low(events[index].at);
+          if (queued > low) begin
+            reads_early++;
+            epm_log::error($sformatf("RD at %t with at least %0d free writes queued after write mode by the count (WR_LOW %0d)",
+                                     events[index].at, queued, low));
+          end
+        end
+      end
+
+      // One direction change and one row miss after the last free write
+      turn_limit = t_dir() + t_age();
+      if (first_rd == NEVER) begin
+        epm_log::error("no RD of the owner's reads was seen");
+      end else begin
+        last_wr = last_wr_before(0, first_rd);
+        epm_log::info($sformatf("first RD %.1f cycles after the last WR before it (limit %0d, T_DIR %0d, T_AGE %0d)",
+                                (first_rd - last_wr) / CORE_PERIOD_PS, turn_limit, t_dir(), t_age()));
+        if (last_wr != NEVER && first_rd - last_wr > turn_limit * CORE_PERIOD_PS) begin
+          epm_log::error($sformatf("first RD %.1f cycles after the last free write issued, limit %0d",
+                                   (first_rd - last_wr) / CORE_PERIOD_PS, turn_limit));
+        end
+      end
 
       // Every held write at the DRAM before the command ended
       foreach (writes[index]) begin
@@ -675,12 +766,8 @@ package epm_tests_sched_pkg;
                                              (issued - ended) / CORE_PERIOD_PS)));
         end
       end
-      epm_log::info($sformatf("%s with %0d held writes ended %0d cycles after it was written (hang guard %0d); %0d WR and %0d RD on subchannel 0 while the owner's requests were sent",
-                              name, LINES, waited, COMMAND_GUARD, stream_writes, stream_reads));
-      if (stream_reads != 0) begin
-        epm_log::error($sformatf("%0d RD issued while the owner's requests were sent, so the bus was not held in write mode",
-                                 stream_reads));
-      end
+      epm_log::info($sformatf("%s written with at least %0d free writes queued (WR_HIGH %0d reached at %t) and %0d held writes, ended %0d cycles later (hang guard %0d)",
+                              name, queued_at_command, high, high_at, LINES, waited, COMMAND_GUARD));
 
       // New tenure: zeros before and after the clear of each region
       if (reassign) begin
@@ -695,7 +782,6 @@ package epm_tests_sched_pkg;
           end
         end
       end
-      stop_watch();
       env.finish();
     endtask
   endclass

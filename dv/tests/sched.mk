@@ -37,18 +37,14 @@ TOP_TESTS += switched_sched_lat_release
 switched_sched_lat_release_BUILD := switched
 switched_sched_lat_release_ARGS  := +test=lat_release +refresh=0 +verilator+seed+4204 $(TOP_RUN)
 
-# ---- Release and Reassign in write mode with hazard-held writes ----
+# ---- Release and Reassign in write mode by the count with hazard-held writes ----
 TOP_TESTS += direct_sched_release_write_mode
 direct_sched_release_write_mode_BUILD := direct
 direct_sched_release_write_mode_ARGS  := +test=release_write_mode +clear_rate=0 +refresh=0 +verilator+seed+4205 $(TOP_RUN)
-# Known failure: the Release ends, but the stimulus does not hold the bus in write mode while the owner's reads are sent (one RD issues, which section 12.4 allows for write mode entered with no read queued), so the case of held writes in write mode is not reached
-direct_sched_release_write_mode_XFAIL := 1
 
 TOP_TESTS += direct_sched_reassign_write_mode
 direct_sched_reassign_write_mode_BUILD := direct
 direct_sched_reassign_write_mode_ARGS  := +test=reassign_write_mode +clear_rate=0 +refresh=0 +verilator+seed+4206 $(TOP_RUN)
-# Known failure: as direct_sched_release_write_mode, for the Reassign (the Reassign ends)
-direct_sched_reassign_write_mode_XFAIL := 1
 
 TOP_TESTS += switched_sched_release_write_mode
 switched_sched_release_write_mode_BUILD := switched
