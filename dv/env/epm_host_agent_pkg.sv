@@ -113,6 +113,11 @@ package epm_host_agent_pkg;
     bit                 paused;
     // Hosts that grant no response credits for now
     bit                 withhold    [MAX_HOSTS];
+    // Credits still to come of each advertisement, and the arrival times of
+    // the credits returned after it while log_returns is set
+    int                 adverts_left[MAX_HOSTS][2];
+    bit                 log_returns;
+    realtime            returns     [MAX_HOSTS][2][$];
 
     // ---- Observations ----
     int                 sent_count;
@@ -137,6 +142,7 @@ package epm_host_agent_pkg;
       responses   = 0;
       ready_rises = 0;
       paused      = 1'b0;
+      log_returns = 1'b0;
       foreach (credit_limit[host, cls]) credit_limit[host][cls] = 0;
       foreach (host_rsp_slots[host]) host_rsp_slots[host] = -1;
       foreach (waiting[lane]) waiting[lane] = null;
@@ -230,6 +236,7 @@ package epm_host_agent_pkg;
         ready_rises++;
         ready_time  = now;
         foreach (first_credit_time[host, cls]) first_credit_time[host][cls] = NEVER;
+        foreach (adverts_left[host, cls]) adverts_left[host][cls] = credit_limit[host][cls];
         first_send_time  = NEVER;
         first_send_class = -1;
         grant_initial();
@@ -288,6 +295,8 @@ package epm_host_agent_pkg;
         host = port;
       end
       if (first_credit_time[host][cls] == NEVER) first_credit_time[host][cls] = now;
+      if (adverts_left[host][cls] > 0) adverts_left[host][cls]--;
+      else if (log_returns) returns[host][cls].push_back(now);
       credits[host][cls]++;
       sb.hints.credit(host, epm_class_e'(cls));
       if (credits[host][cls] > credit_limit[host][cls]) begin

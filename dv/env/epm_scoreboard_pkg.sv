@@ -387,6 +387,63 @@ package epm_scoreboard_pkg;
   endclass
 
   // ==========================================================================
+  // Token bucket of one host
+  // ==========================================================================
+
+  // Bucket of section 12.1 fed with the grants seen by the host, each known
+  // only within a window of core cycles before its credit arrived. The level
+  // kept is the highest the bucket can hold, so each spend is placed at the
+  // earliest cycle of its window and the level is read at the latest. A
+  // grant that returns no credit (dropped by a port reset in its grant
+  // cycle) is not seen and leaves the level higher still.
+  class epm_token_ref;
+    longint  rate;
+    longint  depth;
+    realtime start;
+    realtime spends[$];
+
+    // The bucket is full at start
+    function new(input int rate, input int depth_lines, input realtime start);
+      this.rate  = longint'(rate);
+      this.depth = longint'(depth_lines) * LINE_TOKENS;
+      this.start = start;
+    endfunction
+
+    function void spend(input realtime earliest);
+      spends.push_back(earliest < start ? start : earliest);
+    endfunction
+
+    // Highest level at a time, before any spend placed later. The gain is
+    // taken over continuous time, and one cycle's gain more covers the
+    // cycle in which the bucket is read.
+    function real level_at(input realtime at);
+      real     level;
+      realtime last;
+      realtime order[$];
+      level = real'(depth);
+      last  = start;
+      order = spends;
+      order.sort();
+      foreach (order[index]) begin
+        if (order[index] > at) break;
+        level = level + real'(rate) * (order[index] - last) / CORE_PERIOD_PS;
+        if (level > real'(depth)) level = real'(depth);
+        level -= real'(LINE_TOKENS);
+        last  = order[index];
+      end
+      level = level + real'(rate) * ((at - last) / CORE_PERIOD_PS + 1.0);
+      if (level > real'(depth)) level = real'(depth);
+      return level;
+    endfunction
+
+    // Most lines the bucket allows over a span that starts full
+    function int allowed(input realtime at);
+      return int'((real'(depth) + real'(rate) * ((at - start) / CORE_PERIOD_PS + 1.0)) /
+                  real'(LINE_TOKENS) - 0.5);
+    endfunction
+  endclass
+
+  // ==========================================================================
   // Scoreboard
   // ==========================================================================
 

@@ -773,6 +773,203 @@ package epm_tests_qos_pkg;
   endclass
 
   // ==========================================================================
+  // Token level across requests dropped after their grant
+  // ==========================================================================
+
+  // A capped host keeps its bandwidth-class credits in use with reads, so
+  // its grants follow its bucket. Its port is reset in mid-stream, and later
+  // its extent is released with about a pool's worth of reads waiting, which
+  // the stage B recheck then drops with ACCESS. Section 12.1 keeps the line
+  // of each such grant spent. Every credit that comes back after the
+  // advertisement marks one grant, which the reference bucket spends, and
+  // each grant must find the bucket in profile. The lines granted over the
+  // whole span must not exceed the bucket's allowance, and over a steady
+  // window they must reach the programmed rate, so that the bucket is known
+  // to be the limit.
+  class epm_test_token_drop extends epm_test;
+    localparam int RATE        = 32;
+    localparam int DEPTH       = 16;
+    localparam int IDLE_CYCLES = 600;
+    localparam int STEADY      = 800;
+    // A credit arrives 7.6 to 8.8 core cycles after its grant when no other
+    // credit of the lane is ahead of it (section 10), so the grant lies in
+    // the window below before the arrival. Each credit that may have been
+    // ahead of it, one that arrived in the host cycle before it or in a run
+    // of such cycles, adds a core cycle in the return FIFO and a host cycle
+    // in the crossing.
+    localparam int  SEEN_MIN   = 6;
+    localparam int  SEEN_MAX   = 10;
+    localparam real SEEN_AHEAD = 2.2;
+    // Reads of the pool passed decode this long before the Release
+    localparam int DECODE_GAP  = 60;
+    localparam int DROPS_LEAST = 10;
+
+    int  capped;
+    int  port;
+    bit  feeding;
+    epm_host_req reads[$];
+
+    function new(input epm_env env);
+      super.new(env);
+    endfunction
+
+    task feed();
+      while (feeding) begin
+        if (queue[port].size() < 2) begin
+          reads.push_back(send(capped, OPC_READ, CLASS_BW,
+                               own_line(random.range(0, 3), random.range(0, 1023))));
+        end
+        env.wait_cycles(1);
+      end
+    endtask
+
+    task start_feed();
+      feeding = 1'b1;
+      fork
+        feed();
+      join_none
+    endtask
+
+    // Every read handed to the port, none waiting for a credit
+    task stop_feed();
+      int waited;
+      feeding = 1'b0;
+      waited  = 0;
+      while (queue[port].size() != 0 || env.agents[port].waiting[0] != null) begin
+        env.wait_cycles(1);
+        waited++;
+        if (waited > 20000) $fatal(1, "the capped host's reads were never all sent");
+      end
+    endtask
+
+    function int returns_between(input realtime from, input realtime to);
+      int count;
+      count = 0;
+      foreach (env.agents[port].returns[capped][CLASS_BW][index]) begin
+        if (env.agents[port].returns[capped][CLASS_BW][index] > from &&
+            env.agents[port].returns[capped][CLASS_BW][index] <= to) count++;
+      end
+      return count;
+    endfunction
+
+    virtual task run();
+      epm_token_ref  bucket;
+      epm_host_agent agent;
+      epm_extres_e   expected;
+      realtime       start;
+      realtime       steady_from;
+      realtime       released;
+      realtime       seen;
+      realtime       previous;
+      int            ahead;
+      real           level;
+      real           lowest;
+      int            waited;
+      int            granted;
+      int            steady;
+      int            steady_least;
+      int            drops;
+      int            out_of_profile;
+      capped = mem(0);
+      port   = env.agent_of(capped).port;
+      agent  = env.agents[port];
+      env.setup.host[capped].qos.cap_mode    = 1'b1;
+      env.setup.host[capped].qos.token_rate  = 16'(RATE);
+      env.setup.host[capped].qos.token_depth = 16'(DEPTH);
+      use_queues();
+      env.bring_up();
+      agent.log_returns = 1'b1;
+
+      // Full bucket, then the stream
+      env.wait_cycles(IDLE_CYCLES);
+      start  = $realtime;
+      bucket = new(RATE, DEPTH, start);
+      start_feed();
+      env.wait_cycles(400);
+      steady_from = $realtime;
+      env.wait_cycles(STEADY);
+      steady = returns_between(steady_from, $realtime);
+
+      // Port reset with the pool full of granted-to-be reads
+      stop_feed();
+      agent.paused = 1'b1;
+      epm_log::info($sformatf("host-port %0d reset with %0d requests in flight", port,
+                              env.sb.outstanding));
+      env.host_reset(port, 8);
+      env.wait_ports_ready();
+      waited = 0;
+      while (agent.credits[capped][CLASS_BW] < agent.credit_limit[capped][CLASS_BW] ||
+             agent.credits[capped][CLASS_LAT] < agent.credit_limit[capped][CLASS_LAT]) begin
+        env.wait_cycles(1);
+        waited++;
+        if (waited > 2000) $fatal(1, "the port's credits were never all advertised");
+      end
+      agent.paused = 1'b0;
+      start_feed();
+      env.wait_cycles(800);
+
+      // Release with the pool full of reads that passed decode
+      stop_feed();
+      env.wait_cycles(DECODE_GAP);
+      released = $realtime;
+      command_start(EXTCMD_RELEASE, capped, own_extent(capped), 1'b0, expected);
+      command_wait("Release with a full pool", expected, 20000, waited);
+      env.wait_quiet();
+      env.wait_cycles(100);
+
+      // Each grant in profile
+      out_of_profile = 0;
+      lowest         = real'(DEPTH * 256);
+      previous = NEVER;
+      ahead    = 0;
+      foreach (agent.returns[capped][CLASS_BW][index]) begin
+        seen = agent.returns[capped][CLASS_BW][index];
+        if (previous != NEVER && seen - previous < 1.5 * CORE_PERIOD_PS) ahead++;
+        else ahead = 0;
+        previous = seen;
+        if (seen <= start) continue;
+        level = bucket.level_at(seen - SEEN_MIN * CORE_PERIOD_PS);
+        if (level < lowest) lowest = level;
+        if (level < 256.0) begin
+          out_of_profile++;
+          if (out_of_profile <= 8) begin
+            epm_log::error($sformatf("grant seen at %t with the bucket at %.0f tokens at most, below one line",
+                                     seen, level));
+          end
+        end
+        bucket.spend(seen - (SEEN_MAX + SEEN_AHEAD * ahead) * CORE_PERIOD_PS);
+      end
+
+      // Lines over the whole span and over the steady window
+      granted      = returns_between(start, $realtime);
+      steady_least = RATE * STEADY / 256 - 2;
+      drops        = 0;
+      foreach (reads[index]) begin
+        if (reads[index].sent < released && reads[index].rsp_status == STS_ACCESS) drops++;
+      end
+      epm_log::info($sformatf("RATE %0d, DEPTH %0d: %0d grants in %0d cycles, allowed %0d; %0d in the steady %0d cycles (at least %0d); lowest bucket at a grant %.0f tokens; %0d reads dropped by the recheck after the Release",
+                              RATE, DEPTH, granted, int'(($realtime - start) / CORE_PERIOD_PS),
+                              bucket.allowed($realtime), steady, STEADY, steady_least, lowest,
+                              drops));
+      if (out_of_profile != 0) begin
+        epm_log::error($sformatf("%0d grants found the reference bucket below one line", out_of_profile));
+      end
+      if (granted > bucket.allowed($realtime)) begin
+        epm_log::error($sformatf("%0d grants, the bucket allows %0d", granted, bucket.allowed($realtime)));
+      end
+      if (steady < steady_least) begin
+        epm_log::error($sformatf("only %0d grants in the steady window, so the bucket was not the limit",
+                                 steady));
+      end
+      if (drops < DROPS_LEAST) begin
+        epm_log::error($sformatf("only %0d reads were dropped by the recheck after the Release, fewer than %0d",
+                                 drops, DROPS_LEAST));
+      end
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
   // Selection
   // ==========================================================================
 
@@ -780,6 +977,7 @@ package epm_tests_qos_pkg;
     epm_test_qos_tokens_lanes  qos_tokens_lanes;
     epm_test_qos_commit_lanes  qos_commit_lanes;
     epm_test_load_hint_tracker load_hint_tracker;
+    epm_test_token_drop        token_drop;
     case (name)
       "qos_tokens_lanes": begin
         qos_tokens_lanes = new(env);
@@ -792,6 +990,10 @@ package epm_tests_qos_pkg;
       "load_hint_tracker": begin
         load_hint_tracker = new(env);
         return load_hint_tracker;
+      end
+      "token_drop": begin
+        token_drop = new(env);
+        return token_drop;
       end
       default: return null;
     endcase

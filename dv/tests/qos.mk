@@ -39,3 +39,8 @@ switched_corner_clear_slots_ARGS  := +test=clear_slots +verilator+seed+4107 $(TO
 TOP_TESTS += switched_extent_clear
 switched_extent_clear_BUILD := switched
 switched_extent_clear_ARGS  := +test=extent_clear +verilator+seed+4108 $(TOP_RUN)
+
+# ---- Token level across requests dropped after their grant ----
+TOP_TESTS += direct_qos_token_drop
+direct_qos_token_drop_BUILD := direct
+direct_qos_token_drop_ARGS  := +test=token_drop +verilator+seed+4109 $(TOP_RUN)
