@@ -428,15 +428,18 @@ The stress test ``stress`` runs random traffic of every memory host through
 either build, reads and writes of both classes to the host's own ranges with
 some requests aimed at its foreign and free ranges and about 1% malformed. The
 refresh mode is drawn once per run, same-bank in 70% of runs. While the
-traffic runs, the test takes the events of the table below one at a time,
-each once and in an order drawn for the run, and before an event it may
-redraw the temperature flag of each channel. An Add that ends BUSY, because
-every clear slot is still taken, is written again 100 cycles later, as
-firmware would do. The scoreboard
-checks every response against the reference model and the DRAM image at the
-end, and the testbench's cycle watchdog and its watch for a stalled response
-are the hang checks. ECC errors are not injected, so the patrol scrub only
-reads.
+traffic runs, the test takes the events of the table below one at a time, each
+once and in an order drawn for the run, and before an event it may redraw the
+temperature flag of each channel. An Add that ends BUSY, because every clear
+slot is still taken, is written again 100 cycles later, as firmware would do.
+The scoreboard checks every response against the reference model and the DRAM
+image at the end, and the testbench's cycle watchdog and its watch for a
+stalled response are the hang checks. ECC errors are not injected, so the
+patrol scrub only reads. Every Add and Reassign leaves the extent to be
+cleared again, so most host reads in a run are served as zero fill or answered
+ACCESS, and only 8 to 46 RD per subchannel reached the DRAM in the five seeds
+run on the direct build (7101 to 7105). The read data path is left to the
+random traffic tests.
 
 The events of the stress test are listed in the following table.
 
@@ -464,22 +467,26 @@ Each build runs the test on one named seed (``direct_stress_flint``,
 The scoreboard's load-hint check allows for every token the bucket may hold,
 so it does not check the level itself. ``direct_qos_token_drop`` does, for one
 capped host whose requests are dropped after their grant. It keeps the host's
-bandwidth credits in use with reads, resets the host's port in mid-stream,
-and releases its extent with the pool full of reads that passed decode, which
-the stage B recheck answers with ACCESS. A reference bucket of section 12.1
-spends one line for every credit that returns after the port's advertisement,
-because a credit comes back only at a grant. The reads of the pool were sent
-60 cycles or more before the Release, so none of them is refused at decode,
-where a credit also comes back. A grant is placed between 10 and 6 core cycles
-before its credit arrives, 2.2 cycles earlier for each credit that may have
-queued ahead of it, and the bucket is kept at the highest level that this
-allows. Every grant must find the bucket at one line
-or more, the lines granted over the run must not exceed the bucket's
-allowance from a full bucket, and over a steady window of 800 cycles the
-grants must reach the programmed rate less two lines.
+bandwidth credits in use with reads, resets the host's port in mid-stream, and
+releases its extent with the pool full of reads that passed decode, which the
+stage B recheck answers with ACCESS. A reference bucket of section 12.1 spends
+one line for every credit that returns after the port's advertisement, because
+a credit comes back only at a grant. The reads of the pool were sent 60 cycles
+or more before the Release, so none of them is refused at decode, where a
+credit also comes back. A grant is placed between 10 and 6 core cycles before
+its credit arrives, 2.2 cycles earlier for each credit that may have queued
+ahead of it, and the bucket is kept at the highest level that this allows.
+Every grant must find the bucket at one line or more, the lines granted over
+the run must not exceed the bucket's allowance from a full bucket, and over a
+steady window of 800 cycles the grants must reach the programmed rate less two
+lines.
 
 A grant that a port reset drops in its grant cycle returns no credit, so the
 reference bucket does not spend it and reads a level above the true one. The
 test therefore shows that a line spent by a request dropped at the stage B
 recheck stays spent, but it would not see a line given back for a request
-dropped by a port reset.
+dropped by a port reset. The placement of the grants of the first burst from a
+full bucket also lets the reference bucket run ahead of the true level. In the
+committed run its lowest level at a grant was 694 tokens, so a give-back of up
+to two lines would pass unseen, while the 16 reads dropped by the recheck
+would not.
