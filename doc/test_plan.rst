@@ -458,9 +458,11 @@ Scrub                 Patrol scrub switched off, or on with ``INTERVAL`` of 8 to
                       and ``SCRUB_RATE`` of 0 to 128
 ====================  ================================================================
 
-The direct build runs the test on one named seed (``direct_stress_flint``).
-Other seeds are run with ``+verilator+seed``. The switched build has no run of
-it in the test list yet.
+Each build runs the test on one named seed (``direct_stress_flint``,
+``switched_stress_slate``). Other seeds are run with ``+verilator+seed``. The
+switched run sends only 89 requests, because each host of the switched port
+keeps the reset credits of three bandwidth-class and one latency-class
+message.
 
 5. Token level
 ==============

@@ -49,14 +49,10 @@ direct_sched_reassign_write_mode_ARGS  := +test=reassign_write_mode +clear_rate=
 TOP_TESTS += switched_sched_release_write_mode
 switched_sched_release_write_mode_BUILD := switched
 switched_sched_release_write_mode_ARGS  := +test=release_write_mode +refresh=0 +verilator+seed+4211 $(TOP_RUN)
-# Known failure until run: the stimulus now enters write mode by the count and passes in the direct build, but this run was not made with it
-switched_sched_release_write_mode_XFAIL := 1
 
 TOP_TESTS += switched_sched_reassign_write_mode
 switched_sched_reassign_write_mode_BUILD := switched
 switched_sched_reassign_write_mode_ARGS  := +test=reassign_write_mode +refresh=0 +verilator+seed+4212 $(TOP_RUN)
-# Known failure until run: as switched_sched_release_write_mode, for the Reassign
-switched_sched_reassign_write_mode_XFAIL := 1
 
 # ---- One line from two hosts across an extent move ----
 TOP_TESTS += direct_sched_move_same_line
