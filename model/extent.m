@@ -11,6 +11,7 @@ const
   SLOTS        : 1;
   SCRUB        : false;
   STALL        : false;
+  DEMAND       : true;
   SCRUB_REGION : 0;
 
 type
@@ -41,14 +42,21 @@ type
   end;
 
   Op    : enum { RD, WR };
-  Phase : enum { IDLE, DECODED, QUEUED, HELD, READING, ANSWERED };
+  Phase : enum { IDLE, DECODED, QUEUED, HELD, CHECK, READING, ANSWERED };
 
+  -- unclr is the uncleared flag that decode gives a write. ok and zero are
+  -- the stage B registers (extent state and owner, and the zero fill of a
+  -- read), and woken is the released park.
   Request: record
     phase : Phase;
     op    : Op;
     ext   : Ext;
     region: Region;
     epoch : Epoch;
+    unclr : boolean;
+    ok    : boolean;
+    zero  : boolean;
+    woken : boolean;
   end;
 
   HostState: record
@@ -73,11 +81,29 @@ type
   -- have been admitted. RESERVED holds a slot for a Reassign that drains.
   SlotState: enum { SLOT_FREE, SLOT_ACTIVE, SLOT_RESERVED };
 
+  -- walk marks the regions that a demand walk holds
   ClearSlot: record
     state   : SlotState;
     ext     : Ext;
     map     : array [Region] of boolean;
     inflight: array [Region] of boolean;
+    walk    : array [Region] of boolean;
+  end;
+
+  -- The demand that the QoS unit raises for one park at a time
+  QosDemand: record
+    valid : boolean;
+    host  : Host;
+    ext   : Ext;
+    region: Region;
+  end;
+
+  -- The clear engine's demand register, with the map bits read on arrival
+  EngineDemand: record
+    valid : boolean;
+    ext   : Ext;
+    region: Region;
+    bits  : array [Slot] of boolean;
   end;
 
   FwPhase: enum { FW_IDLE, FW_STOP, FW_DRAIN };
@@ -96,6 +122,8 @@ var
   slot   : array [Slot] of ClearSlot;
   fw     : Firmware;
   current: Epoch;
+  qdem   : QosDemand;
+  edem   : EngineDemand;
 
 -- ---- Queries ----
 function accessible(e: Ext; h: Host): boolean;
@@ -125,6 +153,11 @@ begin
   return ext[e].state = CLEARING & !region_cleared(e, r);
 end;
 
+function in_slot(e: Ext): boolean;
+begin
+  return exists s: Slot do slot[s].state = SLOT_ACTIVE & slot[s].ext = e endexists;
+end;
+
 function quiet(s: Slot): boolean;
 begin
   return forall r: Region do !slot[s].inflight[r] endforall;
@@ -145,11 +178,25 @@ begin
   return exists t: Tag do host[h].req[t].phase = HELD endexists;
 end;
 
+function checking(h: Host): boolean;
+begin
+  return exists t: Tag do host[h].req[t].phase = CHECK endexists;
+end;
+
+-- A park that the QoS unit may raise a demand for
+function waiting(h: Host): boolean;
+begin
+  return exists t: Tag do
+           host[h].req[t].phase = HELD & !host[h].req[t].woken & in_slot(host[h].req[t].ext)
+         endexists;
+end;
+
 function drained(p: Epoch): boolean;
 begin
   for h: Host do
     for t: Tag do
-      if host[h].req[t].phase = READING & host[h].req[t].epoch = p then
+      if (host[h].req[t].phase = READING | host[h].req[t].phase = CHECK)
+         & host[h].req[t].epoch = p then
         return false;
       end;
     end;
@@ -160,30 +207,20 @@ begin
   return true;
 end;
 
-function demanded(e: Ext; r: Region): boolean;
-begin
-  return exists h: Host do
-           exists t: Tag do
-             host[h].req[t].phase = HELD & host[h].req[t].ext = e
-             & host[h].req[t].region = r
-           endexists
-         endexists;
-end;
-
 -- A region the engine may hand out now
 function open_region(s: Slot; r: Region): boolean;
 begin
   return slot[s].state = SLOT_ACTIVE & !slot[s].map[r] & !slot[s].inflight[r];
 end;
 
--- Demanded regions of any slot go first, otherwise each slot walks in
--- region order
+-- Regions of demand walks go first, otherwise each slot walks in region
+-- order
 function next_region(s: Slot; r: Region): boolean;
 begin
   if exists u: Slot do
-       exists q: Region do open_region(u, q) & demanded(slot[u].ext, q) endexists
+       exists q: Region do open_region(u, q) & slot[u].walk[q] endexists
      endexists then
-    return demanded(slot[s].ext, r);
+    return slot[s].walk[r];
   end;
   for q: Region do
     if q < r & open_region(s, q) then
@@ -209,11 +246,8 @@ end;
 
 procedure clear_request(var q: Request);
 begin
+  undefine q;
   q.phase := IDLE;
-  undefine q.op;
-  undefine q.ext;
-  undefine q.region;
-  undefine q.epoch;
 end;
 
 -- A host that has not stalled takes its response at once
@@ -255,10 +289,12 @@ begin
   undefine host[h].queue[host[h].queued];
 end;
 
+-- The recheck passed on the stage B registers. The extent may have flipped
+-- to Draining since the read, and its count then holds the request.
 procedure admit_write(h: Host; t: Tag);
 begin
   alias q: host[h].req[t] do
-    assert accessible(q.ext, h) "write admitted to an extent its host does not own";
+    assert owned(q.ext, h) "write admitted to an extent its host does not own";
     line[q.ext][q.region].kind := OWN;
     line[q.ext][q.region].host := h;
     snoop_write(q.ext, q.region);
@@ -270,17 +306,58 @@ procedure admit_read(h: Host; t: Tag);
 var v: Stamp;
 begin
   alias q: host[h].req[t] do
-    assert accessible(q.ext, h) "read admitted to an extent its host does not own";
-    if uncleared(q.ext, q.region) then
+    assert owned(q.ext, h) "read admitted to an extent its host does not own";
+    if q.zero then
       v.kind := ZERO;
     else
       v := line[q.ext][q.region];
     end;
     assert visible(v, h) "read sees data of another owner or an old tenure";
     q.phase := READING;
-    q.epoch := current;
     undefine q.op;
     undefine q.region;
+    undefine q.ok;
+    undefine q.zero;
+  end;
+end;
+
+-- Stage B reads the extent entry and the map bits into registers for the
+-- recheck. Table writes of the read's own step are seen, and the request is
+-- counted in the epoch of that step. The recheck compares the clear slots of
+-- the next cycle, which hold the commands of the read's cycle as the
+-- forwarded entry does, so the zero fill is decided here on one state.
+procedure stage_b_read(h: Host; t: Tag);
+begin
+  alias q: host[h].req[t] do
+    q.phase := CHECK;
+    q.ok    := accessible(q.ext, h);
+    q.epoch := current;
+    q.zero  := q.op = RD & uncleared(q.ext, q.region);
+    undefine q.unclr;
+    undefine q.woken;
+  end;
+end;
+
+-- A done event releases every park on its region
+procedure region_done(e: Ext; r: Region);
+begin
+  for h: Host do
+    for t: Tag do
+      if host[h].req[t].phase = HELD & host[h].req[t].ext = e & host[h].req[t].region = r then
+        host[h].req[t].woken := true;
+      end;
+    end;
+  end;
+end;
+
+-- A new demand is registered with the map bits of its arrival
+procedure demand_arrives(e: Ext; r: Region);
+begin
+  edem.valid  := true;
+  edem.ext    := e;
+  edem.region := r;
+  for s: Slot do
+    edem.bits[s] := slot[s].state = SLOT_ACTIVE & slot[s].ext = e & slot[s].map[r];
   end;
 end;
 
@@ -309,6 +386,7 @@ begin
   if usable(s) then
     undefine slot[s].ext;
     undefine slot[s].map;
+    undefine slot[s].walk;
     for r: Region do
       slot[s].inflight[r] := false;
     end;
@@ -324,14 +402,23 @@ begin
   slot[s].state := SLOT_ACTIVE;
   slot[s].ext   := e;
   for r: Region do
-    slot[s].map[r] := false;
+    slot[s].map[r]  := false;
+    slot[s].walk[r] := false;
+  end;
+  -- A start clears the slot's bit of a demand waiting to be resolved, as the
+  -- RTL's pending demand register does
+  if edem.valid then
+    edem.bits[s] := false;
   end;
 end;
 
 -- Every request of the extent still queued or held at the flip was decoded
 -- before the command. It is marked stale and refused, here at once. So is a
 -- request between its table read and the queue, which the decoder marks when
--- the flip falls in its stage 1 and the pool marks on arrival otherwise.
+-- the flip falls in its stage 1 and the pool marks on arrival otherwise. A
+-- flip in the stage B read step of a request comes before the read here,
+-- where the request is still queued. A request whose read came first is not
+-- marked and stays counted in the old epoch.
 procedure flip();
 begin
   assert drained(1 - current) "epoch flipped onto a count that is not zero";
@@ -387,6 +474,7 @@ ruleset e: Ext do
         if slot[s].state = SLOT_ACTIVE & slot[s].ext = e then
           slot[s].state := SLOT_FREE;
           undefine slot[s].map;
+          undefine slot[s].walk;
           fw.slot := s;
         end;
       end;
@@ -412,6 +500,7 @@ ruleset e: Ext; h: Host; s: Slot do
     slot[s].state    := SLOT_RESERVED;
     slot[s].ext      := e;
     undefine slot[s].map;
+    undefine slot[s].walk;
     fw.ext  := e;
     fw.slot := s;
     if ext[e].state = CLEARING then
@@ -460,7 +549,8 @@ end;
 -- that passes holds the result of its table read until it reaches the queue,
 -- and table writes in between are not seen. The RTL bounds that window to
 -- one cycle and the model leaves it open. One request per host is between
--- the two, which keeps the queue in issue order and removes no order.
+-- the two, which keeps the queue in issue order and removes no order. Decode
+-- flags a write to an uncleared region, which then parks at the queue head.
 ruleset h: Host; t: Tag; op: Op; e: Ext; r: Region do
   rule "host issue"
     host[h].req[t].phase = IDLE & !host[h].stalled & !decoding(h) & accessible(e, h)
@@ -471,6 +561,9 @@ ruleset h: Host; t: Tag; op: Op; e: Ext; r: Region do
       q.op     := op;
       q.ext    := e;
       q.region := r;
+      if op = WR then
+        q.unclr := uncleared(e, r);
+      end;
     end;
   end;
 end;
@@ -486,10 +579,11 @@ ruleset h: Host; t: Tag do
   end;
 end;
 
--- Admission stage B rechecks every request that passed decode
+-- Stage B takes the head of the queue into its registers, or parks a flagged
+-- write. One request per host is in the recheck at a time.
 ruleset h: Host do
-  rule "stage B"
-    host[h].queued > 0 & !holding(h)
+  rule "stage B read"
+    host[h].queued > 0 & !holding(h) & !checking(h)
   ==>
   var t: Tag;
   begin
@@ -497,12 +591,28 @@ ruleset h: Host do
     pop_queue(h);
     alias q: host[h].req[t] do
       assert q.phase = QUEUED "stage B took a request that is not queued";
-      if !accessible(q.ext, h) then
+      if q.op = WR & q.unclr then
+        q.phase := HELD;
+        q.woken := false;
+        undefine q.unclr;
+      else
+        stage_b_read(h, t);
+      end;
+    end;
+  end;
+end;
+
+-- The recheck decides on the registers of the read
+ruleset h: Host; t: Tag do
+  rule "stage B recheck"
+    host[h].req[t].phase = CHECK
+  ==>
+  begin
+    alias q: host[h].req[t] do
+      if !q.ok then
         answer(h, t);
       elsif q.op = RD then
         admit_read(h, t);
-      elsif uncleared(q.ext, q.region) then
-        q.phase := HELD;
       else
         admit_write(h, t);
       end;
@@ -510,21 +620,72 @@ ruleset h: Host do
   end;
 end;
 
+-- A park goes back to stage B on a done event of its region, or once its
+-- extent has left the clear slots
 ruleset h: Host; t: Tag do
-  rule "hold retry"
-    host[h].req[t].phase = HELD
-    & (!accessible(host[h].req[t].ext, h)
-       | !uncleared(host[h].req[t].ext, host[h].req[t].region))
+  rule "park released"
+    host[h].req[t].phase = HELD & !checking(h)
+    & (host[h].req[t].woken | !in_slot(host[h].req[t].ext))
   ==>
   begin
+    stage_b_read(h, t);
+  end;
+end;
+
+-- ---- Demand clears ----
+-- The QoS unit raises one demand at a time and passes it on to another
+-- waiting park. The clear engine takes a demand only when its extent or
+-- region differs from the last cycle's, or after a gap.
+ruleset h: Host; t: Tag do
+  rule "demand raised"
+    DEMAND & host[h].req[t].phase = HELD & !host[h].req[t].woken & in_slot(host[h].req[t].ext)
+    & (!qdem.valid | qdem.host != h)
+  ==>
+  var fresh: boolean;
+  begin
     alias q: host[h].req[t] do
-      if !accessible(q.ext, h) then
-        answer(h, t);
-      else
-        admit_write(h, t);
+      fresh := !qdem.valid | qdem.ext != q.ext | qdem.region != q.region;
+      qdem.valid  := true;
+      qdem.host   := h;
+      qdem.ext    := q.ext;
+      qdem.region := q.region;
+      if fresh then
+        demand_arrives(q.ext, q.region);
       end;
     end;
   end;
+end;
+
+rule "demand dropped"
+  qdem.valid & !waiting(qdem.host)
+==>
+begin
+  undefine qdem;
+  qdem.valid := false;
+end;
+
+-- The engine resolves a demand against its registered map bits and the live
+-- slots and walks. A demand of an extent that no slot clears, or of a
+-- cleared region, is answered by a done event. One for a region in flight,
+-- walked or held by a demand walk waits for the region's own done event.
+rule "demand resolved"
+  edem.valid
+==>
+begin
+  if forall s: Slot do
+       !(slot[s].state = SLOT_ACTIVE & slot[s].ext = edem.ext) | edem.bits[s]
+     endforall then
+    region_done(edem.ext, edem.region);
+  else
+    for s: Slot do
+      if slot[s].state = SLOT_ACTIVE & slot[s].ext = edem.ext
+         & !slot[s].map[edem.region] & !slot[s].inflight[edem.region] then
+        slot[s].walk[edem.region] := true;
+      end;
+    end;
+  end;
+  undefine edem;
+  edem.valid := false;
 end;
 
 -- The read entry is freed when its line moves into the response buffer
@@ -560,8 +721,9 @@ ruleset s: Slot; r: Region do
   end;
 end;
 
--- The bit is set only while the slot still clears. A stopped or reserved
--- slot's zero write lands in the DRAM and sets nothing.
+-- The bit is set only while the slot still clears, and its done event
+-- releases the parks of the region. A stopped or reserved slot's zero write
+-- lands in the DRAM and sets nothing.
 ruleset s: Slot; r: Region do
   rule "clear zero write admitted"
     slot[s].inflight[r]
@@ -573,7 +735,9 @@ ruleset s: Slot; r: Region do
     snoop_write(slot[s].ext, r);
     slot[s].inflight[r] := false;
     if slot[s].state = SLOT_ACTIVE then
-      slot[s].map[r] := true;
+      slot[s].map[r]  := true;
+      slot[s].walk[r] := false;
+      region_done(slot[s].ext, r);
     end;
     tidy_slot(s);
   end;
@@ -662,6 +826,10 @@ begin
   undefine fw;
   fw.phase := FW_IDLE;
   current := 0;
+  undefine qdem;
+  qdem.valid := false;
+  undefine edem;
+  edem.valid := false;
 end;
 
 -- ---- Safety ----
@@ -723,7 +891,7 @@ invariant "at most one held write per host"
 -- progress, every request answered, no clear running or in flight and both
 -- epoch counts zero. A stalled host keeps its answered requests.
 liveness "every command, request, clear and drain completes"
-  fw.phase = FW_IDLE & drained(0) & drained(1)
+  fw.phase = FW_IDLE & drained(0) & drained(1) & !qdem.valid & !edem.valid
   & forall s: Slot do usable(s) endforall
   & forall h: Host do
       forall t: Tag do
@@ -763,6 +931,36 @@ cover "decoded request whose extent changed after its table read"
       host[h].req[t].phase = DECODED & !accessible(host[h].req[t].ext, h)
     endexists
   endexists;
+
+cover "stage B read whose extent flips before the recheck"
+  exists h: Host do
+    exists t: Tag do
+      host[h].req[t].phase = CHECK & host[h].req[t].ok
+      & ext[host[h].req[t].ext].state = DRAINING
+    endexists
+  endexists;
+
+cover "park entered after the done event of its region"
+  exists h: Host do
+    exists t: Tag do
+      host[h].req[t].phase = HELD & !host[h].req[t].woken
+      & in_slot(host[h].req[t].ext) & region_cleared(host[h].req[t].ext, host[h].req[t].region)
+    endexists
+  endexists;
+
+cover "demand resolved on map bits read before its region completed"
+  !DEMAND
+  | edem.valid
+    & exists s: Slot do
+        slot[s].state = SLOT_ACTIVE & slot[s].ext = edem.ext & !edem.bits[s]
+        & slot[s].map[edem.region]
+      endexists;
+
+cover "demand walk started"
+  !DEMAND
+  | exists s: Slot do
+      exists r: Region do slot[s].state = SLOT_ACTIVE & slot[s].walk[r] endexists
+    endexists;
 
 cover "queued request that stage B will refuse"
   exists h: Host do
