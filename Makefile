@@ -209,9 +209,9 @@ coverage:
 	echo "coverage: report ($$(( $$(date +%s) - start ))s)"; exit $$status
 
 # ---- Formal ----
-# The scheduler's issue-bound check needs about 25 minutes to reach depth 60,
-# the first depth at which any bound is due, so it runs alone through
-# make formal-sched_bound and is not part of make formal.
+# The scheduler's issue-bound proof did not close within its 30-minute limit,
+# so it runs alone through make formal-sched_bound and is not part of
+# make formal.
 FORMAL_ALONE  := sched_bound
 FORMAL_PROOFS := $(filter-out $(FORMAL_ALONE),$(notdir $(patsubst %/,%,$(dir $(wildcard formal/*/*.sby)))))
 

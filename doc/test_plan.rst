@@ -356,20 +356,26 @@ latency-class entry requests. The full scheduler with its bank timing, the
 final stage between the read and write queues and the row commands are not
 proved.
 
-The issue bound of the specification, section 12.4, has a check on the full
-scheduler with its bank timing (``formal/sched_bound``) at 2 entries a queue, 2
-bank groups and 2 rows, with small programmed timings and both age caps at 0,
-so that every request is aged when it enters. One bound term is then 58 cycles,
-and depth 60 is the first at which any bound falls due, which covers only a
-request entering in the first cycle after reset with no other aged request.
-A run passed frames 0 to 59 in about 25 minutes and was stopped in frame 60,
-so the check has no result. It is not part of ``make formal`` and runs alone
-through ``make formal-sched_bound``. The same properties, bound into the
-scheduler in the unit test ``sched_issue_bound``, fail: during a stream of
-reads to one bank group with a read age cap of 24, a read entry aged with no
-other aged request was still queued 119 cycles later, the length of its bound
-at the reset timings. Whether the design or the property is wrong was not
-decided, and the test is a listed known failure.
+The issue bound of the specification, section 12.4, has an unbounded proof
+attempt on the full scheduler with its bank timing (``formal/sched_bound``,
+``abc pdr``). Requests reach one read and one write entry, rank 0, bank 0 of
+one bank group and two rows, which is the least that holds a row conflict
+and an aged request of each kind waiting at once, so ``A`` is 0 or 1. The
+timings are small and both age caps are 0, so every request is aged when it
+enters, and one bound term ``T_AGE + T_DIR`` is 58 cycles, so no bound is
+longer than 116 cycles. Before the proof, Yosys simulates the reset cycle,
+keeps the resulting state as the initial state and removes every register
+that it proves constant from there, which takes out the other 31 entries of
+each queue and the banks of rank 1. The proof then carries 1,154 register
+bits, 352 of them the ACT timers of the 31 unused banks of rank 0, which
+were not removed. On the scheduler with the column pick fix of section 12.4 (aged and
+latency-class entries stay eligible beside their own column pick), a run
+reached frame 57 in 30 minutes without closing and was stopped, so the check
+has no result and fails. It is not part of ``make formal`` and runs alone
+through ``make formal-sched_bound``, with a limit of 30 minutes. No
+strengthening invariant was written and the bank timing was not abstracted.
+The same properties are bound into the scheduler in the unit test
+``sched_issue_bound``.
 
 The refresh engine is checked alone, with the settings held from reset, the
 firmware queue idle, and the temperature flag, the latency-class waits and

@@ -6,16 +6,19 @@ module fv_epm_sched_bound
   import epm_pkg::*;
   import epm_sched_pkg::*;
 #(
-    parameter int ENTRIES = 2,
-    parameter int BGS     = 2,
-    parameter int ROWS    = 2
+    parameter  int ENTRIES = 1,
+    parameter  int BGS     = 1,
+    parameter  int ROWS    = 2,
+    localparam int INDEX_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1,
+    localparam int PICK_W  = (BGS > 1) ? $clog2(BGS) : 1,
+    localparam int LINE_W  = (ROWS > 1) ? $clog2(ROWS) : 1
 ) (
-    input logic                       clk,
-    input logic                       alloc_valid,
-    input logic                       alloc_write,
-    input logic [$clog2(ENTRIES)-1:0] alloc_index,
-    input logic [   $clog2(BGS)-1:0] alloc_bg,
-    input logic [  $clog2(ROWS)-1:0] alloc_row
+    input logic               clk,
+    input logic               alloc_valid,
+    input logic               alloc_write,
+    input logic [INDEX_W-1:0] alloc_index,
+    input logic [ PICK_W-1:0] alloc_bg,
+    input logic [ LINE_W-1:0] alloc_row
 );
 
   // ---- Settings ----
@@ -28,9 +31,6 @@ module fv_epm_sched_bound
 
   // Small timings in DRAM clocks. One term T_AGE + T_DIR is 58 core cycles.
   // Both age caps are 0, so every request is aged from the cycle it enters.
-  // The check runs to depth 60, which covers the bound of a request that
-  // enters in the first cycle after reset with A at 0. Later requests and
-  // bounds with A above 0 end past the depth and are not reached.
   epm_timing_t    timing;
   epm_sched_cfg_t cfg;
 
@@ -87,9 +87,9 @@ module fv_epm_sched_bound
     alloc          = '0;
     alloc.valid    = alloc_valid;
     alloc.is_write = alloc_write;
-    alloc.index    = ENTRY_W'(alloc_index);
-    alloc.dram.bg  = BG_W'(alloc_bg);
-    alloc.dram.row = ROW_W'(alloc_row);
+    alloc.index    = (ENTRIES > 1) ? ENTRY_W'(alloc_index) : '0;
+    alloc.dram.bg  = (BGS > 1) ? BG_W'(alloc_bg) : '0;
+    alloc.dram.row = (ROWS > 1) ? ROW_W'(alloc_row) : '0;
     alloc.cls      = CLASS_BW;
   end
 
@@ -118,6 +118,7 @@ module fv_epm_sched_bound
       .i_bank        (bank_ready),
       .i_rank        (rank_ready),
       .i_ref_req     ('0),
+      .i_ref_keep    (1'b0),
       .o_ref_done    (ref_done),
       .o_lat_wait    (lat_wait),
       .i_fw_issue    ('0),
@@ -203,6 +204,6 @@ module fv_epm_sched_bound
 
   m_alloc_free :
   assume property (@(posedge clk) !alloc_valid ||
-                   !(alloc_write ? wr_busy_r[alloc_index] : rd_busy_r[alloc_index]));
+                   !(alloc_write ? wr_busy_r[alloc.index] : rd_busy_r[alloc.index]));
 
 endmodule
