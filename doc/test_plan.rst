@@ -372,7 +372,10 @@ were not removed. On the scheduler with the column pick fix of section 12.4 (age
 latency-class entries stay eligible beside their own column pick), a run
 reached frame 57 in 30 minutes without closing and was stopped, so the check
 has no result and fails. It is not part of ``make formal`` and runs alone
-through ``make formal-sched_bound``, with a limit of 30 minutes. No
+through ``make formal-sched_bound``, with a limit of 30 minutes. On the scheduler
+before that fix, ``make formal-sched_bound`` ended in a segmentation fault
+of Yosys 0.69 in its ``opt_dff -sat`` pass after 150 s, so it fails there
+without reaching the proof. The cause was not found. No
 strengthening invariant was written and the bank timing was not abstracted.
 The same properties are bound into the scheduler in the unit test
 ``sched_issue_bound``.
