@@ -230,6 +230,15 @@ module epm_sched
       .o_row_cand     (wr_row_cand)
   );
 
+  // ---- Entry banks ----
+  logic [N-1:0][BANKS-1:0] rd_bank_bits;
+  logic [N-1:0][BANKS-1:0] wr_bank_bits;
+
+  for (genvar e = 0; e < N; e++) begin : g_bank_bits
+    assign rd_bank_bits[e] = epm_bank_decode(rd_bank_id[e]);
+    assign wr_bank_bits[e] = epm_bank_decode(wr_bank_id[e]);
+  end
+
   // ---- Pending row hits and misses ----
   // A bank with a queued hit keeps its row against conflicts and the page
   // timer, and against misses of a lower rank. The vectors trail the
@@ -252,10 +261,10 @@ module epm_sched
       aged_any = '0;
       lat_any  = '0;
       for (int e = 0; e < N; e++) begin
-        any = any | ((rd_valid[e] && rd_hit[e]) ? (BANKS'(1) << rd_bank_id[e]) : '0);
-        any = any | ((wr_valid[e] && wr_hit[e] && drain) ? (BANKS'(1) << wr_bank_id[e]) : '0);
-        miss_any = miss_any | ((rd_valid[e] && !rd_hit[e]) ? (BANKS'(1) << rd_bank_id[e]) : '0);
-        miss_any = miss_any | ((wr_valid[e] && !wr_hit[e]) ? (BANKS'(1) << wr_bank_id[e]) : '0);
+        any      = any | ((rd_valid[e] && rd_hit[e]) ? rd_bank_bits[e] : '0);
+        any      = any | ((wr_valid[e] && wr_hit[e] && drain) ? wr_bank_bits[e] : '0);
+        miss_any = miss_any | ((rd_valid[e] && !rd_hit[e]) ? rd_bank_bits[e] : '0);
+        miss_any = miss_any | ((wr_valid[e] && !wr_hit[e]) ? wr_bank_bits[e] : '0);
         if (rd_valid[e] && rd_hit[e] && (rd_lat[e] || rd_first[e])) aged_any[rd_bank_id[e]] = 1'b1;
         if (wr_valid[e] && wr_hit[e] && wr_first[e] && !i_wr_blocked[e]) begin
           aged_any[wr_bank_id[e]] = 1'b1;

@@ -130,7 +130,7 @@ module epm_sched_issue
   endfunction
 
   function automatic logic [BANKS-1:0] bank_onehot(input epm_sched_cmd_t cmd);
-    return bank_command(cmd) ? (BANKS'(1) << {cmd.cmd.rank, cmd.cmd.bg, cmd.cmd.bank}) : '0;
+    return bank_command(cmd) ? epm_bank_decode({cmd.cmd.rank, cmd.cmd.bg, cmd.cmd.bank}) : '0;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -165,8 +165,8 @@ module epm_sched_issue
   // exactly. Entry 3 is the oldest.
   localparam int FAW_ACTS = 4;
 
-  logic [REM_W-1:0] faw_load_r[SLOTS];
-  logic [REM_W-1:0] faw_r     [RANKS] [FAW_ACTS];
+  logic [SLOTS-1:0][   REM_W-1:0]            faw_load_r;
+  logic [RANKS-1:0][FAW_ACTS-1:0][REM_W-1:0] faw_r;
 
   // Loads for each slot are ready ahead of the pick
   always_ff @(posedge i_clk) begin

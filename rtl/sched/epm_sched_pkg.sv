@@ -129,6 +129,13 @@ package epm_sched_pkg;
     return ref_bank;
   endfunction
 
+  // One bit per bank, set by compares so that no shifter is built
+  function automatic logic [BANKS-1:0] epm_bank_decode(input logic [BANK_ID_W-1:0] id);
+    logic [BANKS-1:0] banks;
+    for (int b = 0; b < BANKS; b++) banks[b] = (id == BANK_ID_W'(b));
+    return banks;
+  endfunction
+
   // Banks that a command changes, or holds off for the pick history
   function automatic logic [BANKS-1:0] epm_bank_touch(input logic valid, input epm_phy_cmd_t cmd);
     logic [BANKS-1:0] banks;

@@ -33,9 +33,9 @@ module epm_sched_special
 
   // ---- Readiness stage ----
   // Multi-bank precharges need every covered bank ready, open or not.
-  cover_t        rank_cover_r [RANKS];
-  cover_t        index_cover_r[RANKS] [BANKS_PER_BG];
-  epm_rank_vec_t rank_r;
+  cover_t        [RANKS-1:0]                   rank_cover_r;
+  cover_t        [RANKS-1:0][BANKS_PER_BG-1:0] index_cover_r;
+  epm_rank_vec_t                               rank_r;
 
   for (genvar r = 0; r < RANKS; r++) begin : g_rank
     logic           [BANKS_PER_BG-1:0][BANK_GROUPS-1:0]                  open;
