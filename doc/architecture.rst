@@ -416,13 +416,16 @@ A miss may precharge a row kept by queued hits only when it outranks all of them
 so an aged miss, or a write miss in write mode, never closes a row that a
 latency-class read has just opened.
 
-A first-stage row pick is masked out of the next pick, so that it cannot be
+A first-stage pick is masked out of the next pick of its kind, so that it is not
 offered twice. A latency-class pick is exempt and is offered again at once when it
 missed its slot, as at the end of tRFCsb, where the ACTs of a whole bank index
 compete. A pick of an aged entry is exempt too. Masked, it would be offered only
-every other cycle, and a RD stream at tCCD_S takes the slots that an ACT needs in
-exactly those cycles. A second ACT or PRE of a pick that did issue fails against
-the history.
+every other cycle. A RD stream at tCCD_S takes the slots that an ACT needs in
+exactly those cycles, and a RD stream at tCCD_L to one bank group takes the
+cycles in which an aged RD of that group would fit, so an aged row hit could wait
+for as long as the stream lasts. A second ACT or PRE of a pick that did issue
+fails against the history, and a column pick that did issue is offered in the
+next cycle, in which no column command may issue.
 
 The refresh engine earns credit per rank and issues same-bank refreshes one bank
 index at a time, choosing an index where no latency-class read waits. While a

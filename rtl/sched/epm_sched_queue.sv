@@ -232,13 +232,16 @@ module epm_sched_queue
       assign near_col[n] = i_near_col[n].valid && (i_near_col[n].bank == entry_r[e].bank_id);
     end
 
-    assign col_mask[e] = (near_col != '0) ||
-        (o_col_cand.valid && i_col_may_issue && (o_col_cand.index == ENTRY_W'(e)));
     // A latency-class or aged entry stays eligible beside its own pick, so
-    // that a pick that misses its slot is offered again at once. A second ACT
-    // or PRE of an issued pick fails against the history in the final stage.
-    // A masked aged ACT would be offered only every other cycle, and a RD
-    // stream at tCCD_S can hold those cycles' slots for as long as it lasts.
+    // that a pick that misses its slot is offered again at once. A column
+    // pick that did issue is offered in the next cycle, which takes no column
+    // command anyway, and a second ACT or PRE fails against the history in
+    // the final stage. Masked, such a pick is offered only every other cycle.
+    // A RD stream at tCCD_L to its bank group then takes exactly the cycles in
+    // which its RD would fit, and a RD stream at tCCD_S those of an ACT, for
+    // as long as the stream lasts.
+    assign col_mask[e] = (near_col != '0) || (!(entry_r[e].lat || aged_r[e]) &&
+        o_col_cand.valid && i_col_may_issue && (o_col_cand.index == ENTRY_W'(e)));
     assign row_mask[e] = (entry_r[e].lat || aged_r[e]) ?
         ((near_row & ~(NEAR_ROW'(1) << OWN_ROW)) != '0) :
         ((near_row != '0) || (o_row_cand.valid && (o_row_cand.index == ENTRY_W'(e))));

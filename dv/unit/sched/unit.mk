@@ -97,6 +97,4 @@ sched_issue_bound_TOP   := tb_epm_sched
 sched_issue_bound_SRCS  := $(sched_SRCS) formal/sched_bound/epm_sched_bound_props.sv \
                            formal/sched_bound/epm_sched_bound_bind.sv
 sched_issue_bound_FLAGS := $(sched_FLAGS)
-# Known failure: in the aged read stream a read aged with no other aged request was still queued one bound (119 cycles) later, not analysed
-sched_issue_bound_XFAIL := 1
 $(BUILD)/unit/sched_issue_bound/Vtb_epm_sched: dv/unit/sched/tb_epm_sched_aged.svh
