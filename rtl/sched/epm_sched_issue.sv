@@ -342,14 +342,15 @@ module epm_sched_issue
   // pick, which then selects one.
   localparam int ORDER = 7;
 
-  logic       row_turn_r;
-  logic [2:0] place_index [COL_PLACES];
-  logic       place_go    [COL_PLACES];
-  logic       rd_row_aged;
-  logic       wr_row_aged;
-  logic       row_go;
-  logic [2:0] order_index;
-  logic [2:0] row_pick;
+  logic                 row_turn_r;
+  logic [          2:0] place_index [COL_PLACES];
+  logic                 place_go    [COL_PLACES];
+  logic [ROW_CANDS-1:0] place_cand  [COL_PLACES];
+  logic                 rd_row_aged;
+  logic                 wr_row_aged;
+  logic                 row_go;
+  logic [          2:0] order_index;
+  logic [          2:0] row_pick;
 
   for (genvar place = 0; place < COL_PLACES; place++) begin : g_order
     logic             ok          [ROW_CANDS];
@@ -357,9 +358,7 @@ module epm_sched_issue
     logic             wr_aged;
     logic             write_first;
     logic [ORDER-1:0] order_req;
-    /* verilator lint_off UNUSEDSIGNAL */
     logic [ORDER-1:0] order_grant;
-    /* verilator lint_on UNUSEDSIGNAL */
 
     for (genvar c = 0; c < ROW_CANDS; c++) begin : g_cand
       assign ok[c] = row_valid[c] && row_place_ok[c][place] &&
@@ -393,6 +392,43 @@ module epm_sched_issue
         .o_index(place_index[place]),
         .o_valid(place_go[place])
     );
+
+    assign place_cand[place][SPECIAL]  = order_grant[0] || order_grant[2];
+    assign place_cand[place][LAT_ROW]  = order_grant[1];
+    assign place_cand[place][WR_ROW]   = order_grant[3] || order_grant[5];
+    assign place_cand[place][RD_ROW]   = order_grant[4];
+    assign place_cand[place][PAGE_ROW] = order_grant[6];
+  end
+
+  // ---- Row command select ----
+  // The command fields are gathered by AND-OR from one-hot selects, because a
+  // binary pick decoded ahead of a wide multiplexer made the path from the
+  // column candidate to the row command port the longest of the unit.
+  logic         [COL_PLACES-1:0] place_sel;
+  logic         [ ROW_CANDS-1:0] pick_sel;
+  epm_phy_cmd_t                  pick_cmd;
+  logic         [           1:0] pick_slot;
+
+  assign place_sel[0] = !col_go;
+  for (genvar place = 1; place < COL_PLACES; place++) begin : g_place_sel
+    assign place_sel[place] = col_go && (col_need[1:0] == 2'(place - 1));
+  end
+
+  always_comb begin
+    pick_sel  = '0;
+    pick_cmd  = '0;
+    pick_slot = '0;
+    for (int place = 0; place < COL_PLACES; place++) begin
+      for (int c = 0; c < ROW_CANDS; c++) begin
+        if (place_sel[place] && place_cand[place][c]) begin
+          pick_sel[c] = 1'b1;
+          pick_slot   = pick_slot | row_place_slot[c][place][1:0];
+        end
+      end
+    end
+    for (int c = 0; c < ROW_CANDS; c++) begin
+      pick_cmd = pick_cmd | (pick_sel[c] ? row_cmd[c] : '0);
+    end
   end
 
   assign order_index = place_index[col_place];
@@ -422,29 +458,21 @@ module epm_sched_issue
 
   // ---- Outputs ----
   always_comb begin
-    o_col_cmd          = '0;
-    o_col_cmd.valid    = col_go;
-    o_col_cmd.slot     = col_need[1:0];
-    o_col_cmd.cmd      = col.cmd;
-    o_col_cmd.cmd.ap   = take_write ? !i_wr_col_shared : !i_rd_col_shared;
+    o_col_cmd = '0;
+    o_col_cmd.valid = col_go;
+    o_col_cmd.slot = col_need[1:0];
+    o_col_cmd.cmd = col.cmd;
+    o_col_cmd.cmd.ap = take_write ? !i_wr_col_shared : !i_rd_col_shared;
     o_col_cmd.is_write = col.is_write;
-    o_col_cmd.index    = col.index;
+    o_col_cmd.index = col.index;
 
-    o_row_cmd          = '0;
-    o_row_cmd.valid    = row_go && ((row_pick != 3'(SPECIAL)) || special_kept);
-    o_row_cmd.slot     = row_slot[row_pick][1:0];
-    o_row_cmd.cmd      = row_cmd[row_pick];
-    case (row_pick)
-      3'(RD_ROW), 3'(LAT_ROW): begin
-        o_row_cmd.is_write = 1'b0;
-        o_row_cmd.index    = i_rd_row.index;
-      end
-      3'(WR_ROW): begin
-        o_row_cmd.is_write = 1'b1;
-        o_row_cmd.index    = i_wr_row.index;
-      end
-      default: ;
-    endcase
+    o_row_cmd = '0;
+    o_row_cmd.valid = (pick_sel != '0) && (!pick_sel[SPECIAL] || special_kept);
+    o_row_cmd.slot = pick_slot;
+    o_row_cmd.cmd = pick_cmd;
+    o_row_cmd.is_write = pick_sel[WR_ROW];
+    o_row_cmd.index    = ((pick_sel[RD_ROW] || pick_sel[LAT_ROW]) ? i_rd_row.index : '0) |
+        (pick_sel[WR_ROW] ? i_wr_row.index : '0);
   end
 
   assign o_ref_done = row_go && (row_pick == 3'(SPECIAL)) && special_kept && !i_special.from_fw &&
@@ -518,6 +546,14 @@ module epm_sched_issue
     row_go && (row_pick == 3'(SPECIAL)) |->
     (special_kept == (i_special.from_fw ? i_fw_valid : i_ref_req.valid)))
   else $error("epm_sched_issue: keep flag differs from the request of its cycle");
+
+  // The one-hot select takes the candidate and slot of the binary pick
+  a_row_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (row_go == (pick_sel != '0)) &&
+    (!row_go || ((pick_sel == (ROW_CANDS'(1) << row_pick)) &&
+                 (pick_slot == row_slot[row_pick][1:0]))))
+  else $error("epm_sched_issue: one-hot row select differs from the pick");
 
   a_one_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_ref_done && o_fw_done))
