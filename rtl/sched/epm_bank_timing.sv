@@ -23,17 +23,22 @@ module epm_bank_timing
   localparam int FAW_ACTS = 4;
   localparam int RANK_BANKS = BANK_GROUPS * BANKS_PER_BG;
 
-  // ---- Timing set ----
-  epm_loads_t    loads_r;
-  epm_col_gaps_t gaps_r;
+  // ---- Timing set and page settings ----
+  // The page settings reach every bank's timer compare, so they are
+  // registered here like the timing set.
+  epm_loads_t     loads_r;
+  epm_col_gaps_t  gaps_r;
+  epm_sched_cfg_t cfg_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       loads_r <= '0;
       gaps_r  <= '0;
+      cfg_r   <= '0;
     end else begin
       loads_r <= epm_timing_loads(i_timing);
       gaps_r  <= epm_col_gaps(i_timing);
+      cfg_r   <= i_cfg;
     end
   end
 
@@ -69,7 +74,7 @@ module epm_bank_timing
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),
         .i_loads       (loads_r),
-        .i_cfg         (i_cfg),
+        .i_cfg         (cfg_r),
         .i_col_cmd     (col_cmd_r),
         .i_row_cmd     (row_cmd_r),
         .o_open        (bank_open[b]),
