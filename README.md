@@ -143,26 +143,29 @@ printed only. The host lanes carry at most 0.83 lines a cycle each.
 
 Pre-layout synthesis at the slow corner (`make synth`, one run per unit, through
 `make -f syn/syn.mk synth/<build>/<unit>`) gave the figures below, each on the RTL
-named in its row. Core-clock inputs of a unit carry their 30% budget as a maximum
-and minimum delay from the port. Units without a figure were not synthesized on
-this tree: their runs waited for memory on the shared machine or were stopped
-unfinished, and the scheduler's run was stopped at its resource-sharing pass after
-30 minutes.
+named in its row. Core-clock inputs and outputs of a unit carry their 30% budget as
+a maximum and minimum delay at the port. The switched QoS and the switched tracker
+were not synthesized on this tree, because their runs waited for memory on the
+shared machine until the time set for them ran out.
 
 | Unit (build) | Cells | Area (um2) | Worst setup slack | Worst path | RTL |
 |---|---|---|---|---|---|
-| qos (direct) | 130,795 (48 macros) | 19,767 | -330 ps | `i_req[165]` through the bypass and the pool's arrival head to a request-vector register (register to register -94 ps) | this tree |
+| host_port (direct) | 51,370 (33 macros) | 10,950 | core +31 ps, host +22 ps | `i_line[514]` through the response bypass to the response crossing's write pointer (core). The host path ran from a crossing slot to `o_req_credit`, which the SDC's slot pattern no longer matched; with the pattern corrected the same netlist gives host +1,276 ps. Hold at the fast corner misses by 2 ps at the crossing macros' data pins (pre-layout, no hold repair) | this tree, SDC before the slot pattern fix |
+| host_port (switched), by module | 325,648 (74 macros) | 48,696 | core -547 ps, host +1,143 ps | the ingress stamp address to the stamp RAMs' write mask, where one gate drives 64 mask pins unbuffered; next -522 ps from `o_rsp_credit_ok` through the host, tag and category picks to the tag table. Largest modules: tags 119,831 cells, response buffer 88,000, each response lane about 41,000 | this tree |
 | decode (direct) | 45,880 | 4,233 | +275 ps | `i_msg[538]` to the stage-1 extent register | this tree |
 | decode (switched) | 59,760 | 5,439 | +46 ps | `i_msg[562]` to the stage-1 extent register | this tree |
 | extent_mgr (direct), by module | 160,102 | 20,844 | +52 ps | `i_clr_admitted` to `o_update[54]` | this tree without the stopped-clear lift (one more input to one register) |
-| tracker (direct), by module | 227,853 | 25,996 | -361 ps | `i_clear_extent[0]` through the recheck drop and pin into a partition's write free count, 47 levels (register to register +23 ps) | this tree |
-| datapath (direct) | 24,139 (24 macros) | 5,402 | +299 ps | `i_line_ready` to the read buffer's queue pointer | this tree |
+| qos (direct) | 130,458 (48 macros) | 19,946 | +9 ps | register to register, the request unit's rank register through the arbiter to a request-vector register, 31 levels (input to register +18 ps) | this tree |
+| tracker (direct), by module | 222,231 | 25,493 | +135 ps | `i_dp_line_valid[0]` to `o_line[1000]`, 15 levels (input to register +215 ps, register to register +621 ps) | this tree |
+| sched (direct) | 144,586 | 16,074 | -184 ps | `i_ref_req[1]` through the first-stage picks to the write queue's column candidate. `o_row_cmd` misses its 30% output budget by 122 ps; register to register +207 ps | this tree without the watermark compare's widening, which is the same logic at full size |
+| bank_timing (direct) | 99,076 | 12,334 | -212 ps | `i_cfg[14]` to a bank's `o_page_keep` (register to register +215 ps) | this tree without the page settings register, which takes that input off the path |
+| phy_if (direct) | 26,802 | 3,631 | +571 ps | `i_timing[24]` to the write queue's slot register (register to register +906 ps, register to output +1,036 ps) | this tree without the `o_rd_next` output |
+| datapath (direct) | 23,975 (24 macros) | 5,377 | +107 ps | `i_rd_burst[105]` to the read buffer macro; no input reaches an output in the same cycle | this tree |
 | regs (direct) | 49,833 | 6,212 | +506 ps | `i_paddr[2]` to `o_qos_global` | earlier tree, same regs RTL |
 | regs (switched) | 79,685 (4 macros) | 11,542 | +464 ps | `i_paddr[6]` to `range_shadow_r` | earlier tree, same regs RTL |
 | scrub (direct) | 6,775 | 877 | +353 ps | `i_cfg` to `o_scrub_req` | earlier tree, same scrub RTL |
 | scrub (switched) | 6,029 | 801 | +395 ps | `i_cfg` to `o_scrub_req` | earlier tree, same scrub RTL |
-| refresh (direct) | 4,520 | 597 | +603 ps | `i_cfg` to `o_ref_req` | earlier tree, before the `o_ref_keep` output |
-| qos (switched), sched, bank_timing, phy_if, host_port, tracker (switched) | not synthesized on this tree | | | | |
+| refresh (direct) | 4,520 | 597 | +603 ps | `i_cfg` to `o_ref_req` | earlier tree, before the `o_ref_keep` output (the layout below is of this tree's refresh RTL) |
 
 Other results of the last run of `.ci/run` are below. It ran in a fresh clone with
 an empty HOME, confined to 6 of the machine's 8 cores (`taskset`), on commit
@@ -187,17 +190,19 @@ and take `mutants` off the targets that `.ci/run` lets fail, because it passed.
 
 `make pnr` (ASAP7, stock OpenROAD flow, one config and SDC) completed the layouts
 below, each on the named commit, whose RTL of that unit is the RTL of this tree.
-Both ran at low priority beside other builds, so their times are long. The
-refresh layout predates the SDC change that leaves a unit's own clock insertion out
-of its core input delay checks. With that change the PHY interface passes clock
-tree synthesis, where before it failed with hold violations on every input
-register (`Max buffer count reached`); its layout was stopped
-while routing, with 4,016 violations left in the router's second pass at 8.7 GB. The data path unit of the default list was not laid out, and
-the other units do not meet timing in `make synth` yet.
+They ran at low priority beside other builds, so their times are long. The PHY
+interface passes clock tree synthesis since the SDC leaves a unit's own clock
+insertion out of its core input delay checks, but its one layout was stopped while
+routing, with 4,016 violations left in the router's second pass at 8.7 GB. The
+data path's first layout on this RTL's predecessor was killed by the kernel for
+lack of memory in detailed routing (7.5 GB, 2,241 violations at 30% of the first
+pass), beside other builds. Units over 40,000 cells need reduced sizes set by
+parameters, which they do not have yet, and the others do not meet timing in
+`make synth`.
 
 | Unit (build), size | Commit | Cells | Area (um2) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | Routed nets | DRC | Flow time |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| refresh (direct), full size | a7e8b2b | 4,769 | 613 | 41% | +605.4 ps | +10.0 ps | +928.2 ps | +24.0 ps | 4,469 of 4,469 | 0 | 43 min |
+| refresh (direct), full size | b888bc9 | 4,591 | 597 | 41% | +79.2 ps | +102.2 ps | +396.1 ps | +50.6 ps | 4,291 of 4,291 | 0 | 45 min |
 | scrub (direct), full size | 192f46d | 9,927 | 1,102 | 22% | +167.3 ps | +89.6 ps | +668.2 ps | +40.0 ps | 10,961 of 10,961 | 0 | 68 min |
 
 The scrubber's 2,724 pins do not fit along the edge of a die at 40% utilization,
