@@ -353,9 +353,9 @@ in the plan before the RTL was changed.
    =====  ===========================================  ==========  ===========================================  ==========================================
    R6-1   Twenty-four reads to rows of one bank, then  Hang        Fixed. Writes held by a hazard are left out  ``sched_direction_hazard``,
           writes to the same lines. The write count                of the watermark count, and the bus leaves   ``direct_sched_hazard_writes``,
-          reaches the high watermark, the bus enters               write mode when no queued write can issue    ``switched_sched_hazard_writes``
-          write mode, every write waits for its
-          read's RD and no exit rule fires
+          reaches the high watermark, the bus enters               write mode when no queued write can issue    ``switched_sched_hazard_writes``,
+          write mode, every write waits for its                                                                 ``*_sched_release_write_mode``,
+          read's RD and no exit rule fires                                                                      ``*_sched_reassign_write_mode``
    R6-2   A latency-class read always waits, so the    Hang        Fixed. An aged write or a release drain      ``sched_direction_lat_stream``,
           bus leaves write mode at once, writes                    gets one batch ahead of a waiting            ``direct_sched_lat_release``,
           never issue and a Release never drains its               latency-class read, inside the latency       ``switched_sched_lat_release``
@@ -378,7 +378,11 @@ in the plan before the RTL was changed.
                                                                    and the budget is kept as a worst-phase
                                                                    table. The extent read has since moved to
                                                                    stage 2, from registered stage-1 fields,
-                                                                   at the same idle latency
+                                                                   at the same idle latency. Open again:
+                                                                   ``switched_latency`` measures 22.07 cycles
+                                                                   (known failure), and the table's terms
+                                                                   sum to 24 on the stage A path that the
+                                                                   idle samples take
    =====  ===========================================  ==========  ===========================================  ==========================================
 
 7 Review of the Departures from the Plan

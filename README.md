@@ -96,14 +96,14 @@ level. Unit tests exist for every unit.
 | Switched ingress pool | One free list of 64 slots shared by both lanes. Tested at the top level (`switched_pool_lane0`, `switched_pool_lane1`, `switched_pool_spread`) |
 | Address decode | Eight ranges per host, 512 extents, 256-byte interleave, the bank group directly above the subchannel bits with an XOR hash on row bits, two stages, with the range match in stage 1 and the extent entry and clear-map bits read in stage 2 from registered stage-1 fields. Tested at the top level, and the testbench takes every DRAM field from the specification's map function |
 | Extents | Add, Release with epoch drain, Reassign, dirty bit, four clear slots, a background clear that walks one region at a time in ascending order, four demand walks, zero fill, parked writes to uncleared regions with a specified longest wait, an update port that forwards table writes to every registered reader, and a stale mark for a request read in the cycle of an epoch flip, and the zero writes of a clear stopped by a Release or Reassign ranked at 2 until admitted. Tested at the top level (`direct_extent*`, `switched_extent_clear`, `switched_extent_traffic_jade`, `*_corner_release_reads`, `*_release_stalled`, `direct_corner_release_held`, `*_corner_clear_slots`, `direct_extent_restart`, `direct_held_write_*`, `direct_clear_demand_starved`, `*_sched_park_wait*`). Same-cycle races are tested in the unit tests `decode_clear_race` and `decode_release_race` |
-| Ingress QoS | Pools, per-host queues per class, token buckets, cap mode, latency class first, admission stage A over registered request vectors with every eligibility term computed a cycle ahead, a pool-read stage and stage B of their own, the empty bypass, reservations, background clear on idle capacity plus a minimum rate, load hints. Tested at the top level (`direct_qos_tokens`, `switched_qos_tokens`, `direct_qos_commit`, `switched_qos_commit`, `*_shadow_commit`, `direct_clear_*`, `*_load_hint`, `*_load_hint_tracker`), and every response's load hint is checked against bounds taken from the ports and the specification's crossing figures |
+| Ingress QoS | Pools, per-host queues per class, token buckets, cap mode, latency class first, admission stage A over registered request vectors with every eligibility term computed a cycle ahead, a pool-read stage and stage B of their own, the empty bypass, reservations, background clear on idle capacity plus a minimum rate, load hints. Tested at the top level (`direct_qos_tokens`, `switched_qos_tokens`, `direct_qos_token_drop` (the token level against a reference bucket across a port reset and a Release), `direct_qos_commit`, `switched_qos_commit`, `*_shadow_commit`, `direct_clear_*`, `*_load_hint`, `*_load_hint_tracker`), and every response's load hint is checked against bounds taken from the ports and the specification's crossing figures |
 | Tracker | 256 entries, a request register between admission stage B and allocation, write-after-write, read-after-write forwarding, write-after-read vector, stage-B recheck of owner and stale mark through registered table reads, a read return looked up a cycle ahead from the data path's early entry index, one response per entry, port generations. Tested at the top level through every test's scoreboard (`direct_same_line`, `direct_random_*`, `direct_model_t1` to `t7`), and in the unit tests `tracker` and `datapath_late_line` |
-| Scheduler and timing | Two-cycle selection against a pick table folded one cycle ahead, registered policy inputs and a command register ahead of the PHY slot packing, every listed DDR5 timing, one bus direction per subchannel (read mode and write mode, hazard-held writes out of the watermark count, batches for urgent requests of the other direction), age caps, a learned page timeout with a timer PRE. Tested at the top level (`*_sched_aged_read`, `*_sched_aged_write`, `*_sched_hazard_writes`, `*_sched_lat_release`, `direct_sched_move_same_line`, `direct_corner_sched_age*`, `direct_corner_sched_drain`, `direct_corner_page_close`, `direct_page_*`, `direct_corner_history_*`), in the unit tests `sched`, `sched_aged_turnaround`, `sched_direction_hazard`, `sched_direction_lat_stream`, `sched_write_rate` and `sched_queue_aged`, and the bound on each mode is proved in `make formal` (`sched_dir`) |
+| Scheduler and timing | Two-cycle selection against a pick table folded one cycle ahead, registered policy inputs and a command register ahead of the PHY slot packing, every listed DDR5 timing, one bus direction per subchannel (read mode and write mode, hazard-held writes out of the watermark count, batches for urgent requests of the other direction), age caps, a learned page timeout with a timer PRE. Tested at the top level (`*_sched_aged_read`, `*_sched_aged_write`, `*_sched_hazard_writes`, `*_sched_lat_release`, `*_sched_release_write_mode`, `*_sched_reassign_write_mode`, `direct_sched_move_same_line`, `direct_corner_sched_age*`, `direct_corner_sched_drain`, `direct_corner_page_close`, `direct_page_*`, `direct_corner_history_*`), in the unit tests `sched`, `sched_aged_turnaround`, `sched_direction_hazard`, `sched_direction_lat_stream`, `sched_write_rate`, `sched_queue_aged` and `sched_issue_bound` (the issue bound of section 12.4 as assertions), and the bound on each mode is proved in `make formal` (`sched_dir`) |
 | Refresh | All-bank and same-bank modes, postponement, urgency, temperature rate, steering away from banks with a waiting latency-class read, firmware command queue, and a least `T_REFI` for the owed limit given in the specification. Tested at the top level (`direct_corner_refresh_*`, `direct_corner_fwq_traffic`, `direct_fwq_queue`) |
-| Data path | Write and read buffers, (40,32) SEC-DED per beat with the columns given in the specification, correction stage, poison, forward copies, an early entry index and a late-line flag, each ECC report tied to the read that took the line. Unit tests `datapath`, `datapath_late_line`, `secded` (every single-bit syndrome against the specification's table) |
+| Data path | Write and read buffers, (40,32) SEC-DED per beat with the columns given in the specification, correction stage, poison, forward copies, an early entry index taken from registers a cycle ahead of each burst and a late-line flag, each ECC report tied to the read that took the line. Unit tests `datapath`, `datapath_late_line`, `secded` (every single-bit syndrome against the specification's table) |
 | Scrub and error log | Patrol walker over owned lines only with the interval counted from each read's hand-off, scrub detection counters, saturating counters, first-error capture, interrupt causes, and a specified outcome when the scrubber and a host reach one uncorrectable line together. Tested at the top level (`*_scrub_owned`, `*_scrub_collide`, `direct_scrub_host_cycle`, `direct_model_t5`, `direct_model_e2`, `direct_corner_error_log`, `direct_errlog_clear`, `*_errlog_syndrome`, `direct_errlog_saturate`, `*_access_admission`, `direct_scrub_interval`) and in the unit test `scrub_walk` |
 | Registers | APB slave, shadowed ranges and QoS with commit, latency histograms per lane with two bins a RAM line and a second copy that APB reads, so no sample is lost to a register read. Tested at the top level (`direct_regs`, `switched_regs`, `*_shadow_commit`, `direct_qos_commit`, `direct_histogram`, `switched_histogram`, `*_hist_stream`) |
-| Resets | Core reset and each host-port reset alone in mid-traffic, each followed by an access in the first cycle after it ends, two resets of one port close together, resets during an extent command, and a core reset overlapping a host-port reset. Tested at the top level in both builds (`*_corner_reset_each`, `*_corner_reset_twice`, `*_corner_reset_extent_core`, `*_corner_reset_extent_host`, `*_corner_reset_overlap`, `direct_reset_core`, `switched_corner_reset_core`) |
+| Resets | Core reset and each host-port reset alone in mid-traffic, each followed by an access in the first cycle after it ends, two resets of one port close together, resets during an extent command, and a core reset overlapping a host-port reset. Tested at the top level in both builds (`*_corner_reset_each`, `*_corner_reset_twice`, `*_corner_reset_extent_core`, `*_corner_reset_extent_host`, `*_corner_reset_overlap`, `direct_reset_core`, `switched_corner_reset_core`), and mixed with extent commands, scrub and the temperature flag under random traffic in the stress tests `direct_stress_flint` and `switched_stress_slate` |
 
 ## Measured results
 
@@ -114,32 +114,32 @@ Latency-class figures are core cycles over the idle figure of the same run.
 
 | Target | Limit | Measured | Measured by |
 |---|---|---|---|
-| Idle controller-added read latency | 22 core cycles | Worst 21.82 cycles direct and 21.95 switched over 32 samples each, every sample sent to a rank and closed bank that nothing else touched for 150 cycles (2 and 6 attempts taken again after meeting a write, an open bank or a refresh) | `direct_latency`, `switched_latency` |
+| Idle controller-added read latency | 22 core cycles | Worst 21.82 cycles direct and 22.07 switched over 32 samples each, every sample sent to a rank and closed bank that nothing else touched for 150 cycles (0 and 1 attempts taken again after meeting a write or an open bank, 3 and 2 after a refresh) | `direct_latency`, `switched_latency` (known failure) |
 | Random-read bandwidth, refresh on | 80% of peak | 76.4% of peak (1.528 lines per cycle) over 24,000 cycles | `direct_bandwidth` (known failure) |
-| Two-to-one read-write bandwidth, refresh on | 70% of peak | 70.1% of peak (1.402 lines per cycle) over 24,000 cycles | `direct_bandwidth_mixed` |
-| Latency class, 3 noisy ports, same-bank refresh | idle + 80 (99.9th pct.), idle + 200 (max) | +73.2 and +73.2 over an idle 43.2 | `direct_lat_load_same_bank` |
-| Latency class, 3 noisy ports, same-bank, temperature flag | same | +76.8 and +80.4 over an idle 42.0 | `direct_lat_load_hot` |
-| Latency class, 3 noisy ports, all-bank refresh | same | +174.0 and +175.2 over an idle 42.0 | `direct_lat_load_all_bank` (known failure) |
-| Latency class, 15 noisy hosts, same-bank refresh | same | +76.8 and +78.0 over an idle 43.2 | `switched_lat_load_same_bank` |
-| Latency class, 15 noisy hosts, all-bank refresh | same | +175.2 and +177.6 over an idle 43.2 | `switched_lat_load_all_bank` (known failure) |
+| Two-to-one read-write bandwidth, refresh on | 70% of peak | 70.6% of peak (1.413 lines per cycle) over 24,000 cycles | `direct_bandwidth_mixed` |
+| Latency class, 3 noisy ports, same-bank refresh | idle + 80 (99.9th pct.), idle + 200 (max) | +74.4 and +74.4 over an idle 43.2 | `direct_lat_load_same_bank` |
+| Latency class, 3 noisy ports, same-bank, temperature flag | same | +74.4 and +75.6 over an idle 43.2 | `direct_lat_load_hot` |
+| Latency class, 3 noisy ports, all-bank refresh | same | +172.8 and +175.2 over an idle 43.2 | `direct_lat_load_all_bank` (known failure) |
+| Latency class, 15 noisy hosts, same-bank refresh | same | +78.0 and +79.2 over an idle 43.2 | `switched_lat_load_same_bank` |
+| Latency class, 15 noisy hosts, all-bank refresh | same | +176.4 and +178.8 over an idle 43.2 | `switched_lat_load_all_bank` (known failure) |
 | Background clear on an idle block | 90% of one zero write a cycle | 0.880 a cycle | `direct_clear_idle` (known failure) |
 | Background clear under saturating reads, minimum rate 0 | no progress | 0 zero writes in 4,096 cycles | `direct_clear_starved` |
-| Background clear under saturating reads, minimum rate 128 per 1,024 cycles | within 10% | 510 of 512 expected | `direct_clear_rate` |
-| Aged read against a write stream to other bank groups (section 12.4) | `16 + RD_AGE_CAP + T_AGE + T_DIR`, 199 cycles here | RD at most 92.0 cycles after the message direct, 91.5 switched | `*_sched_aged_read` |
-| Aged write against a read stream | same, 199 cycles | WR at most 84.0 cycles after the message direct, 83.9 switched | `*_sched_aged_write` |
-| Row-miss read behind a row-hit stream, refresh off | 263 cycles | 165.5 cycles | `direct_corner_sched_age` |
-| Read meeting a background zero write to its bank (section 12.2) | `T_ZW`, 64 cycles at the reset timings | 58.07 cycles direct and 58.07 switched over 16 samples each | `direct_latency_zero_write`, `switched_latency_zero_write` |
-| Parked write on an uncleared region while three hosts load the block (section 3.3) | 4,134 cycles from the message | 2,088 cycles at 51.6% of peak | `direct_sched_park_wait` |
+| Background clear under saturating reads, minimum rate 128 per 1,024 cycles | within 10% | 507 of 512 expected | `direct_clear_rate` |
+| Aged read against a write stream to other bank groups (section 12.4) | `16 + RD_AGE_CAP + T_AGE + T_DIR`, 199 cycles here | RD at most 93.6 cycles after the message direct, 93.1 switched | `*_sched_aged_read` |
+| Aged write against a read stream | same, 199 cycles | WR at most 89.4 cycles after the message direct, 88.5 switched | `*_sched_aged_write` |
+| Row-miss read behind a row-hit stream, refresh off | 263 cycles | 166.5 cycles | `direct_corner_sched_age` |
+| Read meeting a background zero write to its bank (section 12.2) | `T_ZW`, 64 cycles at the reset timings | 58.07 cycles direct and 57.82 switched over 16 samples each | `direct_latency_zero_write`, `switched_latency_zero_write` |
+| Parked write on an uncleared region while three hosts load the block (section 3.3) | 4,134 cycles from the message | 2,227 cycles at 50.8% of peak | `direct_sched_park_wait` |
 
 The specification sets no target for sequential reads, so the figures below are
 printed only. The host lanes carry at most 0.83 lines a cycle each.
 
 | Stream | Measured | Measured by |
 |---|---|---|
-| One host, direct | 0.828 lines a cycle, 41.4% of peak | `direct_seq_bandwidth_one` |
-| Four hosts, direct | 1.164 lines a cycle, 58.2% of peak | `direct_seq_bandwidth_all` |
-| One host, switched | 0.549 lines a cycle, 27.5% of peak | `switched_seq_bandwidth_one` |
-| Four hosts, switched | 1.161 lines a cycle, 58.0% of peak | `switched_seq_bandwidth_all` |
+| One host, direct | 0.829 lines a cycle, 41.5% of peak | `direct_seq_bandwidth_one` |
+| Four hosts, direct | 1.202 lines a cycle, 60.1% of peak | `direct_seq_bandwidth_all` |
+| One host, switched | 0.550 lines a cycle, 27.5% of peak | `switched_seq_bandwidth_one` |
+| Four hosts, switched | 1.173 lines a cycle, 58.7% of peak | `switched_seq_bandwidth_all` |
 
 Pre-layout synthesis at the slow corner (`make synth`, one run per unit, through
 `make -f syn/syn.mk synth/<build>/<unit>`) gave the figures below, each on the RTL
@@ -158,7 +158,7 @@ shared machine until the time set for them ran out.
 | qos (direct) | 130,458 (48 macros) | 19,946 | +9 ps | register to register, the request unit's rank register through the arbiter to a request-vector register, 31 levels (input to register +18 ps) | this tree |
 | tracker (direct), by module | 222,231 | 25,493 | +135 ps | `i_dp_line_valid[0]` to `o_line[1000]`, 15 levels (input to register +215 ps, register to register +621 ps) | this tree |
 | sched (direct) | 144,586 | 16,074 | -184 ps | `i_ref_req[1]` through the first-stage picks to the write queue's column candidate. `o_row_cmd` misses its 30% output budget by 122 ps; register to register +207 ps | this tree without the watermark compare's widening, which is the same logic at full size |
-| bank_timing (direct) | 99,076 | 12,334 | -212 ps | `i_cfg[14]` to a bank's `o_page_keep` (register to register +215 ps) | this tree without the page settings register, which takes that input off the path |
+| bank_timing (direct) | 100,925 | 12,563 | -2 ps | `i_timing[56]` to the register of gaps derived from the timings (register to register +202 ps, register to output +1,064 ps) | this tree |
 | phy_if (direct) | 26,802 | 3,631 | +571 ps | `i_timing[24]` to the write queue's slot register (register to register +906 ps, register to output +1,036 ps) | this tree without the `o_rd_next` output |
 | datapath (direct) | 23,975 (24 macros) | 5,377 | +107 ps | `i_rd_burst[105]` to the read buffer macro; no input reaches an output in the same cycle | this tree |
 | regs (direct) | 49,833 | 6,212 | +506 ps | `i_paddr[2]` to `o_qos_global` | earlier tree, same regs RTL |
@@ -169,22 +169,19 @@ shared machine until the time set for them ran out.
 
 Other results of the last run of `.ci/run` are below. It ran in a fresh clone with
 an empty HOME, confined to 6 of the machine's 8 cores (`taskset`), on commit
-11ed44f, in 2,247 s (37.5 minutes, 196 CPU-minutes), while two layouts ran at low
-priority on the machine. The commits after it change documents and test lists only:
-they drop the known-failure marks of four tests that passed in the run
-(`direct_corner_page_close`, `switched_latency_zero_write`,
-`switched_sched_move_same_line`, `direct_sched_refresh_batch`, each reported XPASS)
-and take `mutants` off the targets that `.ci/run` lets fail, because it passed.
+69120cf, in 3,061 s (51 minutes, 218 CPU-minutes), while a layout and a synthesis
+ran at low priority on the same six cores and a second `.ci/run` held the other two. It failed on `switched_latency` alone (22.07 against 22), which the next
+commit lists as a known failure. The commits after that change the README only.
 
 | Check | Result |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang clean on both builds, waivers in `rtl/lint/waivers.vlt`. 78 s |
-| `make test` | 204 tests: 194 passed (4 of them XPASS) and 10 known failures (`sched_latency`, `sched_issue_bound`, `direct_bandwidth`, `direct_lat_load_all_bank`, `switched_lat_load_all_bank`, `direct_clear_idle`, and the four `*_sched_release_write_mode` and `*_sched_reassign_write_mode` runs), none failed. 1,930 s, of which the top-level builds took 483 s (direct) and 330 s (switched) |
-| `make elab` | No latch, loop, undriven or multiply driven net in either build. 373 s beside the tests |
-| `make coverage` | Verilator line and branch points of `rtl/`, from the data of every passing run of `make test`: lines 723 of 725 (99.7%), branches 1,131 of 1,140 (99.2%), no exclusions. Cover points: 50 of 50 hit. 13 s |
-| `make formal` | Eight proofs pass, and a time-out or undecided proof fails the target. Unbounded: `age_matrix` (4 entries), `sched_dir` and `refresh` in all-bank mode. Bounded: `refresh` in same-bank mode at depth 50, `tracker` (one partition at full size, two lines) at depth 13 with a cover task, `tracker_fill` (one partition at 4 entries) at depth 16 with a cover task, `sched_queue` at depth 12, `cdc_fifo` in both directions at depth 80, and `extent_mgr` at depth 13. 851 s beside the tests |
-| `make mutants` | 33 rows, 30 live (M05, M16 and M30 lost their lines in rewrites). 25 killed, 3 proved equivalent (M18, M22, M25), M19 and M21 survived and are waived, none else survived. 226 s, 18.3 CPU-minutes |
-| `make model` | All five checks pass (`make model`, run outside CI on the decoder's final RTL), with the extent model holding a decoded request between its table read and the queue |
+| `make lint` | Verilator `-Wall` and slang clean on both builds, waivers in `rtl/lint/waivers.vlt`. 99 s |
+| `make test` | 207 tests: 201 passed, 5 known failures (`sched_latency`, `direct_bandwidth`, `direct_lat_load_all_bank`, `switched_lat_load_all_bank`, `direct_clear_idle`) and `switched_latency` failed. 2,388 s and 9,942 CPU-s, of which the top-level builds took 607 s (direct, 1,212 CPU-s) and 448 s (switched, 1,105 CPU-s) one after the other |
+| `make elab` | No latch, loop, undriven or multiply driven net in either build. 465 s beside the tests |
+| `make coverage` | Verilator line and branch points of `rtl/`, from the data of every passing run of `make test`: lines 741 of 743 (99.7%), branches 1,160 of 1,170 (99.1%), no exclusions. Cover points: 50 of 50 hit. 16 s |
+| `make formal` | Eight proofs pass, and a time-out or undecided proof fails the target. Unbounded: `age_matrix` (4 entries), `sched_dir` and `refresh` in all-bank mode. Bounded: `refresh` in same-bank mode at depth 50, `tracker` (one partition at full size, two lines) at depth 13 with a cover task, `tracker_fill` (one partition at 4 entries) at depth 16 with a cover task, `sched_queue` at depth 12, `cdc_fifo` in both directions at depth 80, and `extent_mgr` at depth 13. 1,000 s and 843 CPU-s beside the tests |
+| `make mutants` | 33 rows, 30 live (M05, M16 and M30 lost their lines in rewrites). 25 killed, 3 proved equivalent (M18, M22, M25), M19 and M21 survived and are waived, none else survived. 554 s, 28.1 CPU-minutes |
+| `make model` | All five checks pass (`make model`, run outside CI on this tree's decoder RTL), with the extent model holding the stage B registered reads and the clear engine's demand register |
 
 ## Place and route
 
@@ -215,31 +212,44 @@ routing beside other builds.
 Each line below is a missed target, a test that fails, a feature not yet built or a
 weakness found while building the block. A release needs every one of them closed.
 
-- The scheduler's issue bound of section 12.4 is not shown to hold. Bound into the
-  scheduler in the unit test `sched_issue_bound` (known failure), its properties
-  fail: during a stream of reads to one bank group with a read age cap of 24, a read
-  entry aged with no other aged request was still queued at the end of its bound of
-  119 cycles. Whether the design or the property is wrong was not decided. The
-  SymbiYosys check at a small size (`make formal-sched_bound`, outside CI) passed
-  frames 0 to 59 and was stopped in frame 60 after about 25 minutes, so it has no
-  result, and at that depth it reaches only a request with no other aged request.
+- `switched_latency` (known failure) measures a worst idle added latency of 22.07
+  core cycles against the limit of 22 (15.19 cycles to the ACT and 6.88 from the first
+  data beat). Its worst request-to-response time, 43.20 core cycles, is that of the
+  earlier run that measured 21.95, so the sample falls on a worse split between the
+  controller's part and the DRAM's part of the same time. Which of the changes
+  merged since moved it was not found, and no change was made to recover it.
+- The scheduler's issue bound of section 12.4 holds in simulation but is not proved.
+  The unit test `sched_issue_bound` now passes: its failure came from the column pick,
+  which masked its last pick whenever a column command could issue, so an aged row
+  hit in phase with a stream of younger hits was offered only in cycles that could
+  not take a RD. The SymbiYosys check at a small size (`make formal-sched_bound`,
+  outside CI) has no result after two attempts: a bounded check passed frames 0 to
+  59 and was stopped in frame 60 after 25 minutes, and an unbounded PDR proof at one
+  read and one write entry, one bank group, two rows and age caps of 0 reached frame
+  57 in 30 minutes without closing or finding a counterexample. On the scheduler
+  before the column-pick fix, Yosys 0.69 crashed in `opt_dff -sat` on the harness.
 - Under a latency-class stream with same-bank refresh running, bandwidth-class reads
   of the refreshed bank index waited up to 19,308 cycles (2,082 on average) in
   `direct_corner_refresh_steer`, and subchannel 0 spent 58% of its cycles in write
   mode while issuing 0.017 writes and 0.121 reads a cycle. Aged writes held by the
   postponed refresh count as urgent, so each batch of latency-class reads is followed
   by a write batch in which they cannot issue. Section 12.4 gives no bound for this
-  case. Two changes that kept such writes out of the urgent term raised the
-  latency-class 99.9th percentile of `sched_latency_same_bank` to 89 and 95 cycles
-  over idle (limit 80), so neither was kept.
+  case. Three changes were tried in the scheduler unit. Two that kept such writes out
+  of the urgent term, and a third that leaves write mode once no urgent write can
+  issue, raised the latency-class 99.9th percentile of `sched_latency_same_bank` over
+  its limit of 80 (89, 95 and 82 cycles). A fourth, which enters write mode after a
+  read batch only for an urgent write that no refresh holds, kept 79 and 78 in the
+  unit tests but was not run at the top level and conflicts with the direction
+  property that an urgent write waits at most one read batch, so it was not taken.
 - Random-read bandwidth misses the specification's 80% target at 76.4% of peak
   (`direct_bandwidth`, known failure), after two attempts. The probe's table in the
   test's log gives the idle column slots: about 10% of cycles to the pick pipeline
   (a candidate not issued) and 10% to 13% to tRCD of a queued row hit on each
   subchannel, every other cause under 1.3%. Neither cause was fixed, and queues per
-  host, class and subchannel were not built.
+  host, class and subchannel were not built. The scheduler unit alone reaches 81.4%
+  with same-bank refresh (`sched_bandwidth`).
 - The latency-class bounds are missed with all-bank refresh, in both builds
-  (+174.0 and +175.2 at the 99.9th percentile), after two attempts. An all-bank
+  (+172.8 and +176.4 at the 99.9th percentile), after two attempts. An all-bank
   refresh blocks its rank for tRFC (177 core cycles), which alone is over the
   80-cycle allowance. `sched_latency` misses in the all-bank modes as well.
 - The background clear makes 0.880 zero writes a cycle on an idle block
@@ -248,60 +258,92 @@ weakness found while building the block. A release needs every one of them close
   so the limit is either the 16 zero writes it lets wait for their admission report
   or the QoS rule of fewer than 8 writes of a subchannel on idle capacity. Which one
   was not measured.
-- Timing at 600 MHz is not closed before layout. QoS misses by 330 ps (direct). A
-  second restructure, which registers arrivals before the pool queues, met timing at
-  +47 ps (132,564 cells) but raised the idle read latency of `direct_latency` to
-  23.15 cycles against the limit of 22, for a reason not found, so it was not taken.
-  The tracker misses by 361 ps (direct) from the recheck drop and pin into each
-  partition's write free count. A change that returned freed entries a cycle late
-  reached -172 ps but made `direct_reset_host` fail on a DRAM image mismatch whose
-  cause was not found, so it was taken back. The decoder meets timing with 46 ps in
-  the switched build. The scheduler, bank timing, PHY interface, host port, switched
-  QoS and switched tracker were not synthesized on this tree. The data path's
-  `o_line_next` follows `i_rd_burst` in the same cycle.
+- Timing at 600 MHz is not closed before layout in three units. The scheduler misses
+  by 184 ps from the refresh request input through the first-stage picks, and its
+  row command output misses its 30% output budget by 122 ps (both receivers take it
+  straight into a register, so the top level should have room, which is reasoning,
+  not a measured figure). Two changes that registered the refresh request for the
+  queue masks raised the 99.9th percentile of `sched_latency_same_bank` with the
+  temperature flag to 82 and 88 cycles over idle (limit 80), so neither was kept. The
+  bank timing misses by 2 ps from its timing settings input to the register of derived
+  gaps, after a register on its page settings input took it from -212 ps. The switched host port
+  misses by 547 ps where one gate of the RAM wrapper's fold drives the write mask of
+  the four stamp RAMs (64 pins, unbuffered), and by 522 ps from the response credit
+  check through the host, tag and category picks to the tag table. A registered
+  candidate pick for the responses made the direct host port miss by 163 ps and was
+  taken back. The switched QoS and the switched tracker were not synthesized on this
+  tree, QoS meets timing in the direct build by only 9 ps, and the direct host port
+  misses hold by 2 ps at the crossing RAMs' data pins before layout.
+- The idle budget table of the architecture document assumes the empty bypass. The
+  idle latency tests take admission stage A instead, because the background clear
+  keeps a zero write waiting, and on that path the table's terms sum to 24 cycles
+  against the limit of 22. The measured worst stays near 22 because the measured
+  back half (4.9 to 6.6 cycles) is well under the table's 8.8. A request that arrives
+  in the cycle of a bypassed read takes one cycle more to stage B, and the queue-entry
+  bound of section 12.4 was not measured again for that case.
 - The data path's early entry index leads a clean line by one cycle and a corrected
   line by two, where the plan says two for every line. In the direct tracker's
-  netlist the one-cycle chain from the ready input to the lookup registers closes
-  with +648 ps at the unit's input budget (an OpenSTA query outside `make synth`).
-  The switched build, where the host port's ready depends on the other lane in the
-  same cycle, was not checked.
-- The gate-level check has not run. Its targets exist (`make gate-netlist`,
-  `make gate-sim`, `make gate-reset`), but the sizes of the block are package
-  constants, so no reduced top can be built, and the flat direct top at full size did
-  not synthesize within 40 minutes and 8 GB (one run stopped in Yosys's `opt -full`,
-  one killed for lack of memory at 7.3 GB).
-- `make pnr` has laid out the units listed in its table only. The others do not meet
-  timing yet or were not run.
-- The 2-core time of `.ci/run` is not known. A run confined to two cores of a
-  machine loaded by other builds (commit 2415bab, before the last build changes) was
-  stopped after 113 minutes, still in `make test` with 48 results, so it missed the
-  90-minute aim there. `decode_clear_full`, `direct_errlog_saturate` and
-  `direct_qos_tokens` were not shortened: the first clears one full extent, the
-  second needs 65,535 reports per counter and the registers cannot preset them, and a
-  shorter window for the third passed but was not committed.
-- `direct_sched_release_write_mode`, `direct_sched_reassign_write_mode` and their
-  switched twins (known failures): the Release and the Reassign end, but the
-  stimulus does not hold the bus in write mode while the owner's reads are sent (one
-  RD issues, which section 12.4 allows for write mode entered with no read queued),
-  so the case of held writes in write mode is not reached.
+  netlist the one-cycle chain from the ready input to the lookup registers closed
+  with +648 ps at the unit's input budget (an OpenSTA query outside `make synth`, on
+  the tracker before its last change). The switched build, where the host port's
+  ready depends on the other lane in the same cycle, was not checked.
+- The gate-level check has not simulated a netlist. A reduced size set
+  (`EPM_SIZE_REDUCED`: 32 tags, response buffers of 32 and 64, 8 entries per tracker
+  partition and scheduler queue) builds and passes the control test in RTL
+  (`make gate-control`), and `make gate-netlist` writes a netlist of 2,138,390 generic
+  cells at those sizes (974 s, 7.3 GB). Verilator was stopped at 9.0 GB while
+  elaborating it and Icarus twice at 5.5 and 6.1 GB, each for lack of memory on the
+  shared machine, so `make gate-sim` and `make gate-reset` have no result. The timing
+  state of the 256 banks is over a quarter of the cells and is fixed by the DRAM
+  geometry. At the reduced sizes the control run's bandwidth-class reads took 2,383
+  core cycles on average and at most 43,898, for a reason not measured.
+- `make pnr` has laid out the refresh and scrub units only. The data path meets
+  timing but its layout was killed for lack of memory, the PHY interface's layout
+  was stopped while routing, and the other units are over 40,000 cells without
+  reduced sizes for layout, or miss timing.
+- `.ci/run` misses its 90-minute aim on two cores. Confined to two cores
+  (`taskset -c 6,7`) in a fresh clone with an empty HOME, on commit e53a4c1, while
+  the other six cores ran builds and layouts, it passed in 7,209 s (120.2 minutes,
+  13,207 CPU-s): lint 121 s, `make test` 6,435 s (10,464 CPU-s, the top-level
+  builds finishing 51 minutes into the run), `make elab` 853 s and `make formal`
+  1,389 s beside the tests, and `make mutants` 635 s. The tests added since then
+  raise the CPU time (13,086 CPU-s for the 6-core run on 69120cf). The largest items
+  measured per piece are the two top-level builds (1,212 and 1,105 CPU-s), the 32
+  unit builds (about 1,700 CPU-s, most now compiled without optimization), the
+  region clears at the start of every top-level run (about 7,350 cycles and 10 CPU-s
+  each in `direct_smoke`), the `cdc_fifo` proof (324 to 695 CPU-s) and the mutants
+  (1,251 to 1,690 CPU-s). `decode_clear_full` (the only full-size clear) and
+  `direct_errlog_saturate` (65,535 reports per counter, which the registers cannot
+  preset) were not shortened.
 - Mutant M13 is killed only at the scheduler queue's level (`sched_queue_aged`),
   because the column pick's aged bit that it changes is read nowhere in the
   scheduler. M19 still survives `sched_write_rate` and stays waived. The text of
   M22 and M31 matches several lines, so their rows name the line they were drawn on.
-- The token bucket spends a line at the grant, also for a request that a port reset
-  or the stage B recheck drops afterwards (section 12.1). The scoreboard does not
-  model the token level, so this is not checked.
+- The token level is checked in `direct_qos_token_drop` only within about 2.7 lines:
+  the reference bucket runs that far ahead of the design's, so a token given back
+  for up to two dropped lines would pass unseen (a refund of the test's 16 dropped
+  reads would not). A grant dropped by a port reset returns no credit, so a token
+  given back for it cannot be seen at the ports at all.
+- The stress tests (`direct_stress_flint`, `switched_stress_slate`) leave most extents
+  uncleared after each Add or Reassign, so most reads are answered with zero fill or
+  ACCESS (8 to 46 RDs a subchannel reach the DRAM). They inject no ECC error, and the
+  switched run sends only 89 requests because each host keeps its reset credits.
+- The tracker's stage-B zero-fill decision is registered from the clear slots as
+  they will stand after that cycle, which holds only while the extent manager changes
+  a clear slot through a map start, a finish, a stop or a reserve. An assertion
+  (`a_zero_fill_current`) checks it in the top-level tests; the tracker unit test
+  holds the clear slots fixed.
 - `make formal` holds bounded checks where an unbounded proof did not close. The
   tracker partition is checked at full size on two lines to depth 13, and at 4
   entries to depth 16 where its tables fill. The same-bank refresh check is bounded
   at 50 cycles, and the least `T_REFI` of the owed limit is proved against the
   harness's four-cycle urgent service only.
-- The extent models now hold a decoded request between its table read and the
-  queue, with the stale mark of an epoch flip in that window, but leave out the stage
-  B registered reads, the clear engine's demand register and its map read, the reply
-  register and the background walk's early map read (protocol models document,
-  section 2.4). A copy of the model without the decode-window stale mark found no
-  error either, so the model does not show that mark to be needed. Only the unit
-  test `decode` catches a stale mark in the wrong cycle.
+- The extent models (`make model`) hold the stage B registered reads, the clear
+  engine's demand register and the stale mark of an epoch flip, but leave out the
+  reply register, the background walk's early map read, the QoS turns and more than
+  one demand walk per region (protocol models document, section 2.4). The two
+  configurations with two extents run without demand clears, which took them past
+  300 s. The model's counterexamples E7 and E8 (rules the RTL keeps) have no directed
+  test. Only the unit test `decode` catches a stale mark set in the wrong cycle.
 - eqy was not used for the equivalent mutants. It crashed on these modules, so M18,
   M22 and M25 are proved with Yosys's own equivalence commands instead.
