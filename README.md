@@ -81,8 +81,8 @@ an asynchronous clock group. `make pnr` lays out each unit that meets timing in
 interface, each at full size) with the stock flow from the same config and SDC, and
 `syn/scripts/pnr_check.py` fails it on a missing report or figure, an unparsed line,
 an unrouted net, a router DRC violation or negative setup or hold slack at the WC
-or BC corner. `make gate-netlist`, `make gate-sim` and `make gate-reset` are the
-gate-level check (`doc/signoff.rst`), and `make formal-sched_bound`
+or BC corner. `make gate-control`, `make gate-netlist`, `make gate-sim` and `make gate-reset`
+are the gate-level check at the reduced sizes (`doc/signoff.rst`), and `make formal-sched_bound`
 runs the scheduler's issue-bound check alone. None of these targets runs in CI.
 
 ## Features
