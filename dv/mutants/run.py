@@ -10,7 +10,7 @@ A mutant that is not killed fails the run unless it is proved equivalent
 (known.tsv).
 
 Each mutant is applied to a copy of the tree under build/mutants/ID and its
-test is run there. A row's line is found by its old text, nearest to the line
+test is run there, and the copy is removed when the row has its result. A row's line is found by its old text, nearest to the line
 number in the table, so that edits above it do not lose it. The row is GONE
 only when no line of the file holds its old text any more. A test failure
 counts as a kill only when the test itself failed (a check, an assertion or
@@ -221,6 +221,10 @@ def timed(row, modules, unmutated):
     start = time.monotonic()
     ROW.cpu = 0.0
     outcome, detail = run(row, modules, unmutated)
+
+    # A mutant's copy and build take about 200 MB, so each is removed once
+    # its row has a result
+    shutil.rmtree(ROOT / row[0], ignore_errors=True)
     return outcome, f"{detail}, {time.monotonic() - start:.0f} s and {ROW.cpu:.0f} CPU-s in all"
 
 
