@@ -144,9 +144,9 @@ printed only. The host lanes carry at most 0.83 lines a cycle each.
 Pre-layout synthesis at the slow corner (`make synth`, one run per unit, through
 `make -f syn/syn.mk synth/<build>/<unit>`) gave the figures below, each on the RTL
 named in its row. Core-clock inputs and outputs of a unit carry their 30% budget as
-a maximum and minimum delay at the port. The switched QoS and the switched tracker
-were not synthesized on this tree, because their runs waited for memory on the
-shared machine until the time set for them ran out.
+a maximum and minimum delay at the port. The switched QoS was not synthesized on
+this tree, because its run waited for memory on the shared machine until the time
+set for it ran out.
 
 | Unit (build) | Cells | Area (um2) | Worst setup slack | Worst path | RTL |
 |---|---|---|---|---|---|
@@ -157,6 +157,7 @@ shared machine until the time set for them ran out.
 | extent_mgr (direct), by module | 160,102 | 20,844 | +52 ps | `i_clr_admitted` to `o_update[54]` | this tree without the stopped-clear lift (one more input to one register) |
 | qos (direct) | 130,458 (48 macros) | 19,946 | +9 ps | register to register, the request unit's rank register through the arbiter to a request-vector register, 31 levels (input to register +18 ps) | this tree |
 | tracker (direct), by module | 222,231 | 25,493 | +135 ps | `i_dp_line_valid[0]` to `o_line[1000]`, 15 levels (input to register +215 ps, register to register +621 ps) | this tree |
+| tracker (switched), by module | 212,710 | 24,447 | +167 ps | `i_dp_line_valid[2]` to `o_line[1000]`, 13 levels (input to register +207 ps, register to register +658 ps) | this tree |
 | sched (direct) | 144,586 | 16,074 | -184 ps | `i_ref_req[1]` through the first-stage picks to the write queue's column candidate. `o_row_cmd` misses its 30% output budget by 122 ps; register to register +207 ps | this tree without the watermark compare's widening, which is the same logic at full size |
 | bank_timing (direct) | 100,925 | 12,563 | -2 ps | `i_timing[56]` to the register of gaps derived from the timings (register to register +202 ps, register to output +1,064 ps) | this tree |
 | phy_if (direct) | 26,802 | 3,631 | +571 ps | `i_timing[24]` to the write queue's slot register (register to register +906 ps, register to output +1,036 ps) | this tree without the `o_rd_next` output |
