@@ -154,7 +154,7 @@ set for it ran out.
 | host_port (switched), by module | 325,648 (74 macros) | 48,696 | core -547 ps, host +1,143 ps | the ingress stamp address to the stamp RAMs' write mask, where one gate drives 64 mask pins unbuffered; next -522 ps from `o_rsp_credit_ok` through the host, tag and category picks to the tag table. Largest modules: tags 119,831 cells, response buffer 88,000, each response lane about 41,000 | this tree |
 | decode (direct) | 45,880 | 4,233 | +275 ps | `i_msg[538]` to the stage-1 extent register | this tree |
 | decode (switched) | 59,760 | 5,439 | +46 ps | `i_msg[562]` to the stage-1 extent register | this tree |
-| extent_mgr (direct), by module | 160,102 | 20,844 | +52 ps | `i_clr_admitted` to `o_update[54]` | this tree without the stopped-clear lift (one more input to one register) |
+| extent_mgr (direct), by module | 160,891 | 20,870 | -61 ps | `i_clr_admitted` through the clear engine to `o_update[54]`, 19 levels, and six more `o_update` bits miss the in-to-out budget (input to register +126 ps, register to register +373 ps). With the stopped-clear lift taken out of a copy of this tree the same run gives 160,102 cells and +52 ps on the same path, and its mapped path starts with three fewer cells | this tree |
 | qos (direct) | 130,458 (48 macros) | 19,946 | +9 ps | register to register, the request unit's rank register through the arbiter to a request-vector register, 31 levels (input to register +18 ps) | this tree |
 | tracker (direct), by module | 222,231 | 25,493 | +135 ps | `i_dp_line_valid[0]` to `o_line[1000]`, 15 levels (input to register +215 ps, register to register +621 ps) | this tree |
 | tracker (switched), by module | 212,710 | 24,447 | +167 ps | `i_dp_line_valid[2]` to `o_line[1000]`, 13 levels (input to register +207 ps, register to register +658 ps) | this tree |
@@ -162,11 +162,11 @@ set for it ran out.
 | bank_timing (direct) | 100,925 | 12,563 | -2 ps | `i_timing[56]` to the register of gaps derived from the timings (register to register +202 ps, register to output +1,064 ps) | this tree |
 | phy_if (direct) | 26,802 | 3,631 | +571 ps | `i_timing[24]` to the write queue's slot register (register to register +906 ps, register to output +1,036 ps) | this tree without the `o_rd_next` output |
 | datapath (direct) | 23,975 (24 macros) | 5,377 | +107 ps | `i_rd_burst[105]` to the read buffer macro; no input reaches an output in the same cycle | this tree |
-| regs (direct) | 49,833 | 6,212 | +506 ps | `i_paddr[2]` to `o_qos_global` | earlier tree, same regs RTL |
-| regs (switched) | 79,685 (4 macros) | 11,542 | +464 ps | `i_paddr[6]` to `range_shadow_r` | earlier tree, same regs RTL |
-| scrub (direct) | 6,775 | 877 | +353 ps | `i_cfg` to `o_scrub_req` | earlier tree, same scrub RTL |
-| scrub (switched) | 6,029 | 801 | +395 ps | `i_cfg` to `o_scrub_req` | earlier tree, same scrub RTL |
-| refresh (direct) | 4,520 | 597 | +603 ps | `i_cfg` to `o_ref_req` | earlier tree, before the `o_ref_keep` output (the layout below is of this tree's refresh RTL) |
+| regs (direct) | 49,833 | 6,212 | +176 ps | `i_paddr[6]` to `o_pslverr`, 12 levels (input to register +506 ps, register to register +921 ps) | this tree |
+| regs (switched) | 79,685 (4 macros) | 11,542 | +157 ps | `i_paddr[5]` to `o_pslverr`, 11 levels (input to register +464 ps, register to register +859 ps). Hold at the fast corner misses by 2 ps at the histogram RAM macros' address pins (pre-layout, no hold repair) | this tree |
+| scrub (direct) | 6,964 | 890 | +341 ps | `i_cfg[0]` to the `o_scrub_req` register, 18 levels (register to register +722 ps). No input reaches an output in the same cycle | this tree |
+| scrub (switched) | 6,136 | 812 | +424 ps | `i_cfg[2]` to the `o_scrub_req` register, 16 levels (register to register +832 ps). No input reaches an output in the same cycle | this tree |
+| refresh (direct) | 4,434 | 587 | +160 ps | `i_cfg[0]` to `o_ref_keep`, 12 levels (input to register +602 ps, register to register +791 ps) | this tree |
 
 Other results of the last run of `.ci/run` are below. It ran in a fresh clone with
 an empty HOME, confined to 6 of the machine's 8 cores (`taskset`), on commit
