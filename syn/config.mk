@@ -117,7 +117,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # The scrubber's error reports give it 2,724 pins, more than the die of a
 # 40% utilization can place along its edge, so its core is drawn at 18%.
 PIN_BOUND_DESIGNS      := direct/scrub switched/scrub
-export CORE_UTILIZATION = $(if $(filter $(EPM_BUILD)/$(EPM_UNIT),$(PIN_BOUND_DESIGNS)),18,40)
+# The PHY interface's first layout at 40% still had 4,016 router violations in
+# the second detailed-routing pass, so its core is drawn at 30%.
+ROUTE_BOUND_DESIGNS    := direct/phy_if
+export CORE_UTILIZATION = $(if $(filter $(EPM_BUILD)/$(EPM_UNIT),$(PIN_BOUND_DESIGNS)),18,$(if \
+                          $(filter $(EPM_BUILD)/$(EPM_UNIT),$(ROUTE_BOUND_DESIGNS)),30,40))
 export PLACE_DENSITY    = 0.60
 export MACRO_PLACE_HALO = 2 2
 
