@@ -164,7 +164,13 @@ idle capacity without starting a write drain.
 
 The clear engine in the extent manager holds the four clear slots with their
 region maps, one background walk and four demand walks, and sends at most one
-zero write a cycle. A region holds one row in one bank of every bank group of
+zero write a cycle. It registers the admission report of each zero write
+(``i_clr_admitted``) and acts on it in the next cycle, so a region completes,
+and its map bit, done event and finish are written, one cycle after its last
+zero write is admitted. A stopped slot is likewise quiet one cycle after its
+last admission. The report is registered because, taken in its own cycle, it
+reached the update port through the finish and the command sequencer within
+one cycle, a path of 19 levels that failed setup at the slow corner. A region holds one row in one bank of every bank group of
 every subchannel. Its zero writes turn over the subchannels and then the bank
 groups (interface specification, section 3.3), so a single region is written at
 one write a cycle without meeting tCCD_L. The background walk therefore takes the

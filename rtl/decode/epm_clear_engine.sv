@@ -86,6 +86,20 @@ module epm_clear_engine
     assign slot_kill[slot] = slot_reserve[slot] || slot_stop[slot];
   end
 
+  // ---- Admission report ----
+  // The report is registered and takes effect one cycle after the admission.
+  // Unregistered, it reached the update port through the finish and the
+  // command sequencer in one cycle.
+  logic admitted_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      admitted_r <= 1'b0;
+    end else begin
+      admitted_r <= i_clr_admitted;
+    end
+  end
+
   // ---- Writes awaiting admission ----
   // Admission reports arrive in request order, so the head of this FIFO names
   // the write each report belongs to.
@@ -106,7 +120,7 @@ module epm_clear_engine
       .i_push (load),
       .i_data (load_write),
       .o_full (inflight_full),
-      .i_pop  (i_clr_admitted),
+      .i_pop  (admitted_r),
       .o_data (head_bits),
       .o_empty(unused_inflight_empty),
       .o_count(inflight_count)
@@ -118,10 +132,10 @@ module epm_clear_engine
   logic [CLEAR_SLOTS-1:0] region_set;
   logic [CLEAR_SLOTS-1:0] slot_finish;
 
-  // The count compare is registered (last_region_r), because the admission
-  // report reaches the update port through the finish in the same cycle.
+  // The count compare is registered (last_region_r), because the report
+  // reaches the update port through the finish in the same cycle.
   for (genvar slot = 0; slot < CLEAR_SLOTS; slot++) begin : g_complete
-    assign region_set[slot]  = i_clr_admitted && head.last &&
+    assign region_set[slot]  = admitted_r && head.last &&
         (head.slot == epm_slot_t'(slot)) && slot_active[slot];
     assign slot_finish[slot] = region_set[slot] && last_region_r[slot];
   end
@@ -580,7 +594,7 @@ module epm_clear_engine
 
   for (genvar slot = 0; slot < CLEAR_SLOTS; slot++) begin : g_slot
     assign load_slot[slot] = load && (cursor_slot == epm_slot_t'(slot));
-    assign pop_slot[slot]  = i_clr_admitted && (head.slot == epm_slot_t'(slot));
+    assign pop_slot[slot]  = admitted_r && (head.slot == epm_slot_t'(slot));
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -683,8 +697,10 @@ module epm_clear_engine
   ))
   else $error("epm_clear_engine: zero write changed before it was taken");
 
+  // The registered report of the last cycle has not yet left the FIFO
   a_admitted_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clr_admitted |-> inflight_count != '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_clr_admitted |-> inflight_count > INFLIGHT_W'(admitted_r))
   else $error("epm_clear_engine: admission report without a zero write in flight");
 
   a_inflight_sum :

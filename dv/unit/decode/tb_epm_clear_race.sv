@@ -17,6 +17,10 @@ module tb_epm_clear_race
   localparam int ADMIT_DELAY = 3;
   localparam int CLEAR_LIMIT = 8 * CLEAR_REGIONS * LINES;
 
+  // The engine registers each admission report, so a region completes in
+  // the cycle after its last zero write is admitted
+  localparam int REPORT_DELAY = 1;
+
   // Last zero write of a region held at the admission head
   localparam int HOLD_RACE = 10;
   localparam int HOLD_WINDOW = 12;
@@ -457,9 +461,10 @@ module tb_epm_clear_race
         if (demand_walks_open() >= 4) seen_busy_four++;
       end
       TRIAL_PARK: begin
-        // The done event is seen in the cycle after the admission report
-        plan_park(hold_admit_at + 1 + trial_offset, 0, trial_region);
-        if (trial_offset % 2 != 0) plan_park(hold_admit_at + 2 + trial_offset, 1, trial_region);
+        // The done event is seen in the cycle after the region completes
+        plan_park(hold_admit_at + REPORT_DELAY + 1 + trial_offset, 0, trial_region);
+        if (trial_offset % 2 != 0)
+          plan_park(hold_admit_at + REPORT_DELAY + 2 + trial_offset, 1, trial_region);
       end
       default: ;
     endcase
@@ -489,12 +494,12 @@ module tb_epm_clear_race
     end
 
     // Demand busy flag: raised while a demand walk holds a region, and
-    // lowered within two cycles of the last one's final admission
+    // lowered within two cycles of the last one's completion
     if (demand_walks_open() != 0) begin
       last_open_at = cycle;
       if (!clr_demand_busy)
         fail($sformatf("cycle %0d: demand walk open without the demand busy flag", cycle));
-    end else if (clr_demand_busy && cycle > last_open_at + 2) begin
+    end else if (clr_demand_busy && cycle > last_open_at + REPORT_DELAY + 2) begin
       fail($sformatf(
            "cycle %0d: demand busy flag with no demand walk since cycle %0d", cycle, last_open_at));
     end
@@ -505,7 +510,7 @@ module tb_epm_clear_race
           fail($sformatf(
                "cycle %0d: map bit of region %0d set after %0d zero writes", cycle, r, admitted[r]
                ));
-        if (admitted[r] == LINES && !done_seen[r] && cycle > completed_at[r] + 1)
+        if (admitted[r] == LINES && !done_seen[r] && cycle > completed_at[r] + REPORT_DELAY + 1)
           fail($sformatf(
                "cycle %0d: region %0d completed in cycle %0d without a done event",
                cycle,
@@ -543,7 +548,7 @@ module tb_epm_clear_race
                completed_at[region],
                PARK_BOUND
                ));
-        if (park_taken_at[q] > completed_at[region] + 1) begin
+        if (park_taken_at[q] > completed_at[region] + REPORT_DELAY + 1) begin
           seen_park_late++;
           if (cycle - park_taken_at[q] > park_late_max) park_late_max = cycle - park_taken_at[q];
         end else seen_park_early++;
@@ -658,9 +663,10 @@ module tb_epm_clear_race
     repeat (count) step();
   endtask
 
-  // A demand for region R in each cycle from t - 3 to t + 2 around the
-  // admission of R's last write, with four demand walks busy, a fifth demand
-  // waiting and duplicate demands for R before it
+  // A demand for region R in each cycle from t - 4 to t + 2 around its
+  // completion t, the cycle after the admission of its last write, with four
+  // demand walks busy, a fifth demand waiting and duplicate demands for R
+  // before it
   task automatic race_trial(int trial, int offset);
     int region;
     region       = 9;
@@ -697,7 +703,7 @@ module tb_epm_clear_race
     begin_clear(trial, TRIAL_WINDOW);
     hold_region = region;
     hold_cycles = HOLD_WINDOW;
-    while (!hold_armed || cycle <= hold_admit_at + 2) step();
+    while (!hold_armed || cycle <= hold_admit_at + REPORT_DELAY + 2) step();
     if (!trial_fired) begin
       fail($sformatf("window trial %0d: the walk never reached region %0d", trial, region));
     end else if (trial_raised_at < hold_handed_at) begin
@@ -786,7 +792,7 @@ module tb_epm_clear_race
     rst_n = 1'b1;
     trial = 0;
 
-    for (int offset = -3; offset <= 2; offset++) begin
+    for (int offset = -3; offset <= 2 + REPORT_DELAY; offset++) begin
       if (only == "" || only == "race") race_trial(trial, offset);
       trial++;
     end

@@ -228,12 +228,15 @@ module tb_epm_extent_mgr
 
   live_t live[$];
 
-  // Region completions due at the next observation
+  // Region completions. The engine registers each admission report, so a
+  // region whose last zero write is admitted completes in the next cycle, and
+  // its done event is seen one observation later.
   typedef struct {
     int extent;
     int region;
   } region_t;
 
+  region_t           due_report                     [$];
   region_t           due_now                        [$];
   region_t           due_next                       [$];
 
@@ -368,6 +371,7 @@ module tb_epm_extent_mgr
     qos_queue.delete();
     live.delete();
     idle_history.delete();
+    due_report.delete();
     due_now.delete();
     due_next.delete();
     dem_on      = 1'b0;
@@ -659,6 +663,8 @@ module tb_epm_extent_mgr
     if (clr_valid && clr_ready) take_zero_write();
 
     // Admissions in order, one a cycle
+    due_next = due_report;
+    due_report.delete();
     clr_admitted = 1'b0;
     if (qos_queue.size() != 0 && qos_queue[0].ready_at <= cycle && cycle >= admit_pause_until &&
         $urandom_range(
@@ -672,7 +678,7 @@ module tb_epm_extent_mgr
         tenure_c t;
         t = tenure[w.extent];
         t.admitted[w.region]++;
-        if (t.admitted[w.region] == LINES) due_next.push_back('{w.extent, w.region});
+        if (t.admitted[w.region] == LINES) due_report.push_back('{w.extent, w.region});
       end
     end
 
