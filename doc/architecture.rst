@@ -164,13 +164,7 @@ idle capacity without starting a write drain.
 
 The clear engine in the extent manager holds the four clear slots with their
 region maps, one background walk and four demand walks, and sends at most one
-zero write a cycle. It registers the admission report of each zero write
-(``i_clr_admitted``) and acts on it in the next cycle, so a region completes,
-and its map bit, done event and finish are written, one cycle after its last
-zero write is admitted. A stopped slot is likewise quiet one cycle after its
-last admission. The report is registered because, taken in its own cycle, it
-reached the update port through the finish and the command sequencer within
-one cycle, a path of 19 levels that failed setup at the slow corner. A region holds one row in one bank of every bank group of
+zero write a cycle. A region holds one row in one bank of every bank group of
 every subchannel. Its zero writes turn over the subchannels and then the bank
 groups (interface specification, section 3.3), so a single region is written at
 one write a cycle without meeting tCCD_L. The background walk therefore takes the
@@ -203,6 +197,14 @@ region held by a demand walk, or passed by the background walk, is dropped,
 because the last write of the walk that holds it will send the region's done
 event. The second case covers a region whose last zero write the background walk
 has sent but whose admission has not yet been reported.
+
+The engine registers the admission report of each zero write
+(``i_clr_admitted``) and acts on it in the next cycle. A region therefore
+completes, with its map bit, its done event and any finish of the slot, one
+cycle after its last zero write is admitted, and a stopped slot is quiet one
+cycle after its last admission. Acted on in its own cycle, the report reached
+the update port through the finish and the command sequencer, an input-to-output
+path that failed setup at the slow corner.
 
 The extent table and the clear maps are read through registers at every user.
 Each read is write-first. The update port of the extent manager (``o_update``)
