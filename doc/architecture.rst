@@ -198,6 +198,14 @@ because the last write of the walk that holds it will send the region's done
 event. The second case covers a region whose last zero write the background walk
 has sent but whose admission has not yet been reported.
 
+The engine registers the admission report of each zero write
+(``i_clr_admitted``) and acts on it in the next cycle. A region therefore
+completes, with its map bit, its done event and any finish of the slot, one
+cycle after its last zero write is admitted, and a stopped slot is quiet one
+cycle after its last admission. Acted on in its own cycle, the report reached
+the update port through the finish and the command sequencer, an input-to-output
+path that failed setup at the slow corner.
+
 The extent table and the clear maps are read through registers at every user.
 Each read is write-first. The update port of the extent manager (``o_update``)
 carries the writes of every cycle (a table entry written by a command, a finished
