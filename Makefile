@@ -144,6 +144,13 @@ UNIT_BUILDS := $(sort $(foreach t,$(UNIT_TESTS),$($(t)_UNIT_BUILD)))
 # running a model of older sources. A build that changes nothing leaves the
 # binary's date, so the binary is touched. Every build prints its wall-clock
 # and CPU time.
+#
+# Once the binary is linked, the generated C++, objects and precompiled
+# headers of its folder are deleted, over 90% of the folder. Nothing reads
+# them again: a rebuild generates every file anew and takes unchanged objects
+# from the object cache, and a mutant builds in its own copy of the tree.
+# KEEP_OBJECTS=1 leaves them in place.
+KEEP_OBJECTS ?= 0
 define build_recipe
 	@mkdir -p $(dir $(2))
 	@start=$$$$(date +%s); TIMEFORMAT='%U %S'; \
@@ -153,6 +160,9 @@ define build_recipe
 	rm -f $(1).build.cpu; \
 	if [ $$$$status -eq 0 ]; then \
 	  touch $(2); echo "build: $(notdir $(1)) ($$$$timing)"; \
+	  if [ "$(KEEP_OBJECTS)" != 1 ]; then \
+	    find $(dir $(2)) -maxdepth 1 -type f ! -name $(notdir $(2)) -delete; \
+	  fi; \
 	else \
 	  echo "build: $(notdir $(1)) failed after $$$$timing, see $(1).build.log"; rm -f $(2); \
 	fi
