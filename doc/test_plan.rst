@@ -502,3 +502,95 @@ full bucket also lets the reference bucket run ahead of the true level. In the
 committed run its lowest level at a grant was 694 tokens, so a give-back of up
 to two lines would pass unseen, while the 16 reads dropped by the recheck
 would not.
+
+6. Edge cases
+=============
+
+The tests of ``dv/tests/edge.mk`` reach corners that the other top-level tests
+leave out. Each is black-box and takes its expected values from the
+specification and the reference model. Where the cycle of an internal event
+cannot be seen at the ports, the test sweeps its stimulus over consecutive
+core cycles and checks at the ports that the sweep straddled the event.
+
+The tests are listed in the following table.
+
+============================  ==================================================================
+Test                          Stimulus and check
+============================  ==================================================================
+``*_edge_stale_flip``         A host sends a stream of reads and writes of both classes to
+                              its own extent (32 messages direct, 20 switched) while its read
+                              limit is 0 and every write goes to an uncleared region, so no
+                              message is admitted before the flip. A Release, followed 100
+                              cycles later by an Add to the same host, or a Reassign to the
+                              same host, is written 0 to 23 core cycles after the first
+                              message. The first read answered ACCESS before the limit is
+                              lifted marks the flip in the stream. Every message ahead of it,
+                              and after a Release every message, must end with ACCESS
+                              (section 2.4). At least half of the 48 rounds must place the flip
+                              inside the stream
+``direct_model_e7``           Counterexample E7. A read of a line whose region is not cleared,
+                              and whose DRAM holds data of an earlier tenure, meets a Release
+                              written 0 to 15 cycles after its message, in each class. Each read
+                              returns zeros or ends with ACCESS, both outcomes occur in each
+                              class, and no RD to the line reaches the PHY
+``direct_model_e8``           Counterexample E8, in 14 rounds of two tenures each begun by a
+                              Reassign to the same host. Write A parks on region 0 and write B
+                              waits behind it, so B parks after its region was cleared. The
+                              next Reassign is aimed between the admissions of A and B. In the
+                              next tenure D1 is written to B's line. The DRAM line must keep
+                              D1 once it holds it until the walk has passed region 0, and a
+                              read after the clear returns D1. At least one round must end with
+                              A admitted and B refused
+``*_edge_bypass_entry``       Pairs of reads of two hosts on different subchannels, to closed
+                              banks of quiet ranks, sent in one host cycle, with refresh off.
+                              Each read must reach its ACT within 15 + 2 core cycles of its
+                              message (section 12.4 and the two-cycle pick). A first read with
+                              a request-to-ACT time under 14 cycles counts as bypassed, and at
+                              least one pair must have one
+``*_edge_drain_low``,         As ``direct_corner_drain_hit``, with ``WR_HIGH`` 1 and ``WR_LOW`` 0,
+``*_edge_drain_high``         or ``WR_HIGH`` 32 and ``WR_LOW`` 31, set before the block is
+                              enabled. The write that reaches ``WR_HIGH`` is followed by a
+                              second write to its line and a read, which must return the second
+                              write's data. Reads of both classes are checked against the model,
+                              and every line must end with its last write in the DRAM
+``direct_edge_reset_table``   Under random traffic that does not run out, a core reset is
+                              driven 2 to 9 core cycles after the setup phase of an Add, one
+                              round each, and twice in the cycle after a poll first reads the
+                              end of a Release drain. After each reset ``EXT_STATUS`` is idle,
+                              the extents are Free and dirty, and a read sent with the first
+                              credit and an APB read in the first cycle after the reset are
+                              served
+============================  ==================================================================
+
+The results of the last runs are given below.
+
+================================  ==============================================================  ======
+Test                              Result                                                          CPU-s
+================================  ==============================================================  ======
+``direct_edge_stale_flip``        Pass. Flip inside the stream in 44 of 48 rounds, on messages 0  23
+                                  to 18
+``switched_edge_stale_flip``      Pass, at 16 offsets before the sweep was widened to 24. Flip    13
+                                  inside the stream in 28 of 32 rounds
+``direct_model_e7``               Pass. Latency class 8 zeros and 8 ACCESS, bandwidth class 9     5
+                                  zeros and 7 ACCESS, no RD to the line
+``direct_model_e8``               Pass. B refused after A was admitted in 4 of 14 rounds          32
+``direct_edge_bypass_entry``      Known failure. No first read of 48 pairs took the empty bypass  21
+                                  (fastest 14.51 cycles to the ACT). Worst second read 15.77
+                                  cycles to the ACT, within 15 + 2
+``switched_edge_bypass_entry``    Known failure, as direct. Worst second read 15.78 cycles to     21
+                                  the ACT
+``direct_edge_drain_low``         Pass                                                            6
+``direct_edge_drain_high``        Pass                                                            5
+``switched_edge_drain_low``       Pass, before the change to distinct lines                       5
+``switched_edge_drain_high``      Not run                                                         -
+``direct_edge_reset_table``       Pass, 106 to 118 requests in flight at each reset               23
+================================  ==============================================================  ======
+
+The empty bypass was not seen at the top level. While any extent is Clearing
+the background clear keeps zero writes waiting for admission, and every read of
+both builds took stage A, so the queue-entry bound beside a bypassed read is
+still not measured. The tests cannot tell which message of a stream was decoded
+in the exact cycle of a flip, nor whether a reset fell in the exact cycle of a
+table write. They rest on sweeps of one core cycle a step, and the reset sweep
+covers a table write made 1 to 8 cycles after the access phase of the command.
+``*_edge_drain_high`` does not show that the free-write count reached 32.
