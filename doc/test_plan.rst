@@ -434,21 +434,24 @@ under traffic are not covered.
 ====================
 
 The stress test ``stress`` runs random traffic of every memory host through
-either build, reads and writes of both classes to the host's own ranges with
-some requests aimed at its foreign and free ranges and about 1% malformed. The
-refresh mode is drawn once per run, same-bank in 70% of runs. While the
-traffic runs, the test takes the events of the table below one at a time, each
-once and in an order drawn for the run, and before an event it may redraw the
-temperature flag of each channel. An Add that ends BUSY, because every clear
-slot is still taken, is written again 100 cycles later, as firmware would do.
-The scoreboard checks every response against the reference model and the DRAM
+either build, reads and writes of both classes with about 1% malformed. Each
+host aims its requests at the extents it holds at the time (its own extent, or
+the free or foreign one that an event has handed to it), with 3% to 8% aimed at
+foreign, free and unmapped ranges and, while its own extent is away, 10% at
+that extent. A host reads a region only after it has written one line of it
+and that write has completed, so the demand clear of the region is over and
+its reads reach the DRAM. This holds after bring-up and after every Add and
+Reassign. The refresh mode is drawn once per run, same-bank in 70% of runs.
+While the traffic runs, the test takes the events of the table below one at a
+time, each twice and in an order drawn for each pass, and before an event it
+may redraw the temperature flag of each channel. An Add that ends BUSY,
+because every clear slot is still taken, is written again 100 cycles later,
+as firmware would do. The scoreboard checks every response against the
+reference model (status, data, poison, order and the load hint) and the DRAM
 image at the end, and the testbench's cycle watchdog and its watch for a
-stalled response are the hang checks. ECC errors are not injected, so the
-patrol scrub only reads. Every Add and Reassign leaves the extent to be
-cleared again, so most host reads in a run are served as zero fill or answered
-ACCESS, and only 8 to 46 RD per subchannel reached the DRAM in the five seeds
-run on the direct build (7101 to 7105). The read data path is left to the
-random traffic tests.
+stalled response are the hang checks. The token level is not checked, because
+every host runs at the reset rate of one line a cycle and its bucket never
+limits it.
 
 The events of the stress test are listed in the following table.
 
@@ -465,13 +468,68 @@ Reset in a Release    Release of the own extent with a host-side port reset star
                       0 to 8 cycles after the command, then Add
 Scrub                 Patrol scrub switched off, or on with ``INTERVAL`` of 8 to 128
                       and ``SCRUB_RATE`` of 0 to 128
+ECC                   Eight lines of the host's first traffic region written, then
+                      given one fault each through the DRAM model's back door, read
+                      by the random traffic for 1,500 to 3,000 cycles and written
+                      again. The first ECC event and every other one after it go to
+                      the lowest owned extent with ``INTERVAL`` 8, where the walker
+                      is most likely
 ====================  ================================================================
 
-Each build runs the test on one named seed (``direct_stress_flint``,
-``switched_stress_slate``). Other seeds are run with ``+verilator+seed``. The
-switched run sends only 89 requests, because each host of the switched port
-keeps the reset credits of three bandwidth-class and one latency-class
-message.
+The faults of an ECC event are a single data bit, a single check bit, single
+data bits in two beats (all CE), two data bits, a data and a check bit, two
+check bits, a CE beat below a UE beat and a UE beat below a CE beat (all UE).
+Before the flips the stored burst of each line must decode clean. The kind of
+each line and the syndrome of its lowest faulty beat are computed from the
+stored burst with the code of the specification (section 5.1), and the DDR5
+models classify every burst they return for a RD in the same way. Access
+errors are held off for the event, and the capture is re-armed before it.
+The checks of an event are the following:
+
+* ``ERR_CE`` and ``ERR_UE`` grow by exactly the CE and UE bursts the DRAM
+  returned,
+* every OK read of a UE line is poisoned, and ``ERR_UE`` less
+  ``ERR_SCRUB.UE`` equals the number of those reads,
+* ``ERR_SCRUB.CE`` grows by at most the number of CE lines, and without a
+  scrub CE the host CE detections equal the OK reads of CE lines,
+* the capture holds a planted line with its kind and syndrome, and its
+  ``SCRUB`` bit is 1 only if a scrub detection was counted and 0 only if a
+  host detection was,
+* ``INT_STATUS.CE`` and ``UE`` are set exactly when a detection of their kind
+  was made, ``o_irq`` follows them with ``INT_MASK`` on both, and both clear.
+
+Before every other event and at the end of the run, the counters must still
+equal the DRAM's faulty bursts and both causes must be clear, so a detection
+that no faulty burst explains is an error anywhere in the run.
+
+Each build runs the test on one named seed, and the table below gives the
+figures of those runs. Other seeds are run with ``+verilator+seed``. The
+switched build gives each of its four memory hosts 3 latency-class and 10
+bandwidth-class credits and 40 outstanding reads, and each of the other twelve
+hosts one bandwidth-class credit and 8 reads, for the 64 messages of the pool
+and the 256 reads of section 9.5. The twelve send only stray requests, answered
+ACCESS, on both lanes.
+
+The figures below are from the named runs, measured by the make targets
+``build/results/direct_stress_flint.result`` and
+``build/results/switched_stress_slate.result``.
+
+========================  ========================  ========================
+Figure                    ``direct_stress_flint``   ``switched_stress_slate``
+========================  ========================  ========================
+Requests, responses       104,481, 104,330          32,778, 32,516
+OK, ACCESS, MALFORMED     91,160, 12,154, 1,016     27,980, 4,197, 339
+RD per subchannel         13,179 to 14,191          4,494 to 5,115
+WR per subchannel         15,791 to 16,855          10,600 to 10,974
+Lines planted, CE and UE  6 and 10                  6 and 10
+Detections, CE and UE     25 and 51                 9 and 21
+Scrub detections          1 UE                      none
+Poisoned responses        50                        21
+Run                       119 CPU-s                 71 CPU-s
+========================  ========================  ========================
+
+The scrubber reached a planted line in one event of the direct run only, so
+the write-back of a corrected line is not exercised by these seeds.
 
 5. Token level
 ==============

@@ -564,6 +564,7 @@ module epm_ddr5_model
       longint     beat;
       logic       late;
       burst = read_burst(line);
+      ecc_count_read(NAME, burst);
       late  = 1'b0;
       for (int index = 0; index < BURST_BEATS; index++) begin
         beat = 2 * first + longint'(index);

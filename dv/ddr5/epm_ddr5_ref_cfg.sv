@@ -152,4 +152,79 @@ package epm_ddr5_ref_cfg;
     epm_beat_t            data;
   } epm_ddr5_beat_slot_t;
 
+  // ==========================================================================
+  // ECC outcome of returned bursts
+  // ==========================================================================
+
+  // Data bit 8m+i has group pattern m rotated left by i, and check bit r has
+  // the column 1 << r, as the interface specification lists the code.
+  localparam logic [7:0] ECC_GROUP[4] = '{8'h07, 8'h0B, 8'h13, 8'h15};
+
+  typedef enum int {
+    ECC_CLEAN = 0,
+    ECC_CE    = 1,
+    ECC_UE    = 2
+  } epm_ecc_kind_e;
+
+  // RD bursts that would decode CE or UE, by model name
+  longint unsigned ecc_ce_reads[string];
+  longint unsigned ecc_ue_reads[string];
+
+  function automatic logic [7:0] ecc_column(input int position);
+    logic [7:0] pattern;
+    int         turn;
+    if (position >= DATA_BEAT_W) return 8'(1) << (position - DATA_BEAT_W);
+    pattern = ECC_GROUP[position/8];
+    turn    = position % 8;
+    return 8'((pattern << turn) | (pattern >> (8 - turn)));
+  endfunction
+
+  function automatic logic [7:0] ecc_syndrome(input epm_beat_t beat);
+    logic [7:0] syndrome;
+    syndrome = beat[BEAT_W-1:DATA_BEAT_W];
+    for (int position = 0; position < DATA_BEAT_W; position++) begin
+      if (beat[position]) syndrome ^= ecc_column(position);
+    end
+    return syndrome;
+  endfunction
+
+  function automatic epm_ecc_kind_e ecc_beat_kind(input logic [7:0] syndrome);
+    if (syndrome == '0) return ECC_CLEAN;
+    if ($countones(syndrome) == 1) return ECC_CE;
+    if ($countones(syndrome) == 3) begin
+      for (int position = 0; position < DATA_BEAT_W; position++) begin
+        if (ecc_column(position) == syndrome) return ECC_CE;
+      end
+    end
+    return ECC_UE;
+  endfunction
+
+  // Outcome of a whole line, with the syndrome of its lowest faulty beat
+  function automatic epm_ecc_kind_e ecc_burst_kind(input epm_burst_t burst,
+                                                   output logic [7:0] first_syndrome);
+    epm_ecc_kind_e kind;
+    epm_ecc_kind_e beat_kind;
+    logic    [7:0] syndrome;
+    kind           = ECC_CLEAN;
+    first_syndrome = '0;
+    for (int beat = 0; beat < BURST_BEATS; beat++) begin
+      syndrome  = ecc_syndrome(burst[beat]);
+      beat_kind = ecc_beat_kind(syndrome);
+      if (beat_kind != ECC_CLEAN && kind == ECC_CLEAN) first_syndrome = syndrome;
+      if (beat_kind > kind) kind = beat_kind;
+    end
+    return kind;
+  endfunction
+
+  function automatic void ecc_count_read(input string name, input epm_burst_t burst);
+    logic [7:0] syndrome;
+    if (!ecc_ce_reads.exists(name)) ecc_ce_reads[name] = 0;
+    if (!ecc_ue_reads.exists(name)) ecc_ue_reads[name] = 0;
+    case (ecc_burst_kind(burst, syndrome))
+      ECC_CE:  ecc_ce_reads[name]++;
+      ECC_UE:  ecc_ue_reads[name]++;
+      default: ;
+    endcase
+  endfunction
+
 endpackage
