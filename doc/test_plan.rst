@@ -510,9 +510,11 @@ hosts one bandwidth-class credit and 8 reads, for the 64 messages of the pool
 and the 256 reads of section 9.5. The twelve send only stray requests, answered
 ACCESS, on both lanes.
 
-The figures below are from the named runs, measured by the make targets
-``build/results/direct_stress_flint.result`` and
-``build/results/switched_stress_slate.result``.
+The figures below are from the named runs. The switched figures were measured
+by ``make build/results/switched_stress_slate.result``. The direct figures are
+from the direct binary run by hand with the arguments of
+``direct_stress_flint``, built before the last change to the stress package,
+which touches only switched stray hosts.
 
 ========================  ========================  ========================
 Figure                    ``direct_stress_flint``   ``switched_stress_slate``
