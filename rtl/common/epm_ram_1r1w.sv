@@ -98,18 +98,86 @@ module epm_ram_1r1w #(
       assign rd_row = '0;
     end
 
-    // ---- Write data and mask ----
-    logic [PADDED_W-1:0] wr_data;
-    logic [PADDED_W-1:0] wr_mask;
+    // ---- Write port ----
+    // A folded line is written through the bit mask, where one slot compare
+    // would drive the mask pins of every macro. The write is registered once
+    // here, with the mask decoded for each row and slot, so each mask flop
+    // drives the WIDTH pins of one slot in one row. A read of the word written
+    // in the cycle before is served from the stage. The stage follows i_wr_en
+    // every cycle, so it holds no write once the user has held i_wr_en low for
+    // a cycle of its own reset.
+    logic [        ROWS-1:0]               macro_wr_en;
+    logic [MACRO_ADDR_W-1:0]               macro_wr_word;
+    logic [        ROWS-1:0][PADDED_W-1:0] macro_wr_mask;
+    logic [    PADDED_W-1:0]               macro_wr_data;
+    logic                                  stage_hit;
+    logic [       WIDTH-1:0]               stage_data;
 
-    for (genvar slot = 0; slot < FOLD; slot++) begin : g_slot
-      assign wr_data[slot*WIDTH+:WIDTH] = i_wr_data;
-      assign wr_mask[slot*WIDTH+:WIDTH] = {WIDTH{wr_slot == FOLD_W'(slot)}};
+    if (FOLD > 1) begin : g_staged
+      logic [         ROWS-1:0]           stage_row_en_r;
+      logic [         ROWS-1:0][FOLD-1:0] stage_mask_r;
+      logic [ MACRO_ADDR_W-1:0]           stage_word_r;
+      logic [$clog2(DEPTH)-1:0]           stage_addr_r;
+      logic [        WIDTH-1:0]           stage_data_r;
+      logic                               stage_valid_r;
+
+      always_ff @(posedge i_clk) begin
+        stage_valid_r <= i_wr_en;
+        for (int row = 0; row < ROWS; row++) begin
+          stage_row_en_r[row] <= i_wr_en && (wr_row == ROW_W'(row));
+          for (int slot = 0; slot < FOLD; slot++) begin
+            stage_mask_r[row][slot] <= i_wr_en && (wr_row == ROW_W'(row)) &&
+                (wr_slot == FOLD_W'(slot));
+          end
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
+        if (i_wr_en) begin
+          stage_word_r <= wr_word;
+          stage_addr_r <= i_wr_addr;
+          stage_data_r <= i_wr_data;
+        end
+      end
+
+      assign macro_wr_en   = stage_row_en_r;
+      assign macro_wr_word = stage_word_r;
+      assign stage_hit     = stage_valid_r && (stage_addr_r == i_rd_addr);
+      assign stage_data    = stage_data_r;
+
+      for (genvar row = 0; row < ROWS; row++) begin : g_mask_row
+        for (genvar slot = 0; slot < FOLD; slot++) begin : g_mask_slot
+          assign macro_wr_mask[row][slot*WIDTH+:WIDTH] = {WIDTH{stage_mask_r[row][slot]}};
+        end
+        if (PADDED_W > LINE_W) begin : g_pad
+          assign macro_wr_mask[row][PADDED_W-1:LINE_W] = '0;
+        end
+      end
+
+      for (genvar slot = 0; slot < FOLD; slot++) begin : g_data_slot
+        assign macro_wr_data[slot*WIDTH+:WIDTH] = stage_data_r;
+      end
+    end else begin : g_direct
+      logic unused_slot;
+
+      assign unused_slot = ^wr_slot;
+
+      for (genvar row = 0; row < ROWS; row++) begin : g_row_en
+        assign macro_wr_en[row] = i_wr_en && (wr_row == ROW_W'(row));
+        assign macro_wr_mask[row][LINE_W-1:0] = '1;
+        if (PADDED_W > LINE_W) begin : g_pad
+          assign macro_wr_mask[row][PADDED_W-1:LINE_W] = '0;
+        end
+      end
+
+      assign macro_wr_word             = wr_word;
+      assign macro_wr_data[LINE_W-1:0] = i_wr_data;
+      assign stage_hit                 = 1'b0;
+      assign stage_data                = '0;
     end
 
     if (PADDED_W > LINE_W) begin : g_pad
-      assign wr_data[PADDED_W-1:LINE_W] = '0;
-      assign wr_mask[PADDED_W-1:LINE_W] = '0;
+      assign macro_wr_data[PADDED_W-1:LINE_W] = '0;
     end
 
     // ---- Macro array ----
@@ -120,10 +188,8 @@ module epm_ram_1r1w #(
     logic [ROWS-1:0][PADDED_W-1:0] row_data;
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
-      logic row_wr_en;
       logic row_rd_en;
 
-      assign row_wr_en = i_wr_en && (wr_row == ROW_W'(row));
       assign row_rd_en = i_rd_en && (rd_row == ROW_W'(row));
 
       if (PADDED_W > LINE_W) begin : g_pad
@@ -139,10 +205,10 @@ module epm_ram_1r1w #(
               .raddr_in (rd_word),
               .rdata_out(row_data[row][column*MACRO_WIDTH+:MACRO_WIDTH]),
               .wclk     (i_clk),
-              .wen_in   (row_wr_en),
-              .waddr_in (wr_word),
-              .wdata_in (wr_data[column*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wmask_in (wr_mask[column*MACRO_WIDTH+:MACRO_WIDTH])
+              .wen_in   (macro_wr_en[row]),
+              .waddr_in (macro_wr_word),
+              .wdata_in (macro_wr_data[column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in (macro_wr_mask[row][column*MACRO_WIDTH+:MACRO_WIDTH])
           );
         end else if (MACRO_DEPTH == 64) begin : g_64x64
           fakeregfile_64x64 u_macro (
@@ -151,10 +217,10 @@ module epm_ram_1r1w #(
               .raddr_in (rd_word),
               .rdata_out(row_data[row][column*MACRO_WIDTH+:MACRO_WIDTH]),
               .wclk     (i_clk),
-              .wen_in   (row_wr_en),
-              .waddr_in (wr_word),
-              .wdata_in (wr_data[column*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wmask_in (wr_mask[column*MACRO_WIDTH+:MACRO_WIDTH])
+              .wen_in   (macro_wr_en[row]),
+              .waddr_in (macro_wr_word),
+              .wdata_in (macro_wr_data[column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in (macro_wr_mask[row][column*MACRO_WIDTH+:MACRO_WIDTH])
           );
         end else begin : g_128x64
           fakeregfile_128x64 u_macro (
@@ -163,10 +229,10 @@ module epm_ram_1r1w #(
               .raddr_in (rd_word),
               .rdata_out(row_data[row][column*MACRO_WIDTH+:MACRO_WIDTH]),
               .wclk     (i_clk),
-              .wen_in   (row_wr_en),
-              .waddr_in (wr_word),
-              .wdata_in (wr_data[column*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wmask_in (wr_mask[column*MACRO_WIDTH+:MACRO_WIDTH])
+              .wen_in   (macro_wr_en[row]),
+              .waddr_in (macro_wr_word),
+              .wdata_in (macro_wr_data[column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in (macro_wr_mask[row][column*MACRO_WIDTH+:MACRO_WIDTH])
           );
         end
       end
@@ -177,17 +243,21 @@ module epm_ram_1r1w #(
     // load only on a read, so o_rd_data holds between reads as in the flop array.
     logic [ ROW_W-1:0] rd_row_r;
     logic [FOLD_W-1:0] rd_slot_r;
+    logic              rd_stage_r;
+    logic [ WIDTH-1:0] rd_stage_data_r;
     logic [LINE_W-1:0] rd_line;
 
     always_ff @(posedge i_clk) begin
       if (i_rd_en) begin
-        rd_row_r  <= rd_row;
-        rd_slot_r <= rd_slot;
+        rd_row_r        <= rd_row;
+        rd_slot_r       <= rd_slot;
+        rd_stage_r      <= stage_hit;
+        rd_stage_data_r <= stage_data;
       end
     end
 
     assign rd_line   = row_data[rd_row_r][LINE_W-1:0];
-    assign o_rd_data = rd_line[rd_slot_r*WIDTH+:WIDTH];
+    assign o_rd_data = rd_stage_r ? rd_stage_data_r : rd_line[rd_slot_r*WIDTH+:WIDTH];
 
   end
 
