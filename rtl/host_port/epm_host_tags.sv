@@ -60,17 +60,54 @@ module epm_host_tags
     assign short_ok[k] = i_short_valid[k] && inflight_r[i_short_host[k]][i_short_tag[k]];
   end
 
+  // ---- Taken responses ----
+  // A take is registered and cleared from the table one cycle later, which
+  // keeps the lanes' picks off the decode into every tag bit. Until then the
+  // lane's pending view masks the taken tag out, so it is never picked twice.
+  // The in-flight bit stays set for that cycle, which is safe because the host
+  // cannot reuse the tag before the response has crossed to it.
+  logic     [LANES-1:0]                       take_valid_r;
+  logic     [LANES-1:0]                       take_short_r;
+  logic     [LANES-1:0][HOST_W-1:0]           take_host_r;
+  epm_tag_t [LANES-1:0]                       take_tag_r;
+  logic     [LANES-1:0][ HOSTS-1:0][TAGS-1:0] pending_view;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      take_valid_r <= '0;
+      take_short_r <= '0;
+    end else begin
+      take_valid_r <= i_take_valid & {LANES{!i_flush}};
+      take_short_r <= i_take_short & {LANES{!i_flush}};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      if (i_take_valid[l]) begin
+        take_host_r[l] <= i_take_host[l];
+        take_tag_r[l]  <= i_take_tag[l];
+      end
+    end
+  end
+
+  always_comb begin
+    pending_view = pending_r;
+    for (int l = 0; l < LANES; l++) begin
+      if (take_short_r[l]) begin
+        pending_view[l][take_host_r[l]][take_tag_r[l]] = 1'b0;
+      end
+    end
+  end
+
   // ---- Next state ----
   always_comb begin
     inflight_nxt = inflight_r;
-    pending_nxt  = pending_r;
+    pending_nxt  = pending_view;
 
     for (int l = 0; l < LANES; l++) begin
-      if (i_take_valid[l]) begin
-        inflight_nxt[i_take_host[l]][i_take_tag[l]] = 1'b0;
-      end
-      if (i_take_short[l]) begin
-        pending_nxt[l][i_take_host[l]][i_take_tag[l]] = 1'b0;
+      if (take_valid_r[l]) begin
+        inflight_nxt[take_host_r[l]][take_tag_r[l]] = 1'b0;
       end
     end
 
@@ -119,7 +156,7 @@ module epm_host_tags
   end
 
   // ---- Host summaries ----
-  // Registered from the current bits, so a host whose last response was just
+  // Registered from the pending view, so a host whose last response was just
   // taken still shows as pending for one cycle. The lane then finds an empty
   // row and picks nothing, which costs a cycle but never a wrong response.
   always_ff @(posedge i_clk) begin
@@ -129,14 +166,14 @@ module epm_host_tags
     end else begin
       for (int l = 0; l < LANES; l++) begin
         for (int h = 0; h < HOSTS; h++) begin
-          pending_lat_r[l][h] <= |(pending_r[l][h] & lat_r[h]);
-          pending_any_r[l][h] <= |pending_r[l][h];
+          pending_lat_r[l][h] <= |(pending_view[l][h] & lat_r[h]);
+          pending_any_r[l][h] <= |pending_view[l][h];
         end
       end
     end
   end
 
-  assign o_pending     = pending_r;
+  assign o_pending     = pending_view;
   assign o_pending_lat = pending_lat_r;
   assign o_pending_any = pending_any_r;
   assign o_inflight    = inflight_r;
@@ -159,8 +196,16 @@ module epm_host_tags
 
     a_take_short_pending :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      i_take_short[l] |-> i_take_valid[l] && pending_r[l][i_take_host[l]][i_take_tag[l]])
+      i_take_short[l] |-> i_take_valid[l] && pending_view[l][i_take_host[l]][i_take_tag[l]])
     else $error("epm_host_tags: short response taken that is not pending");
+
+    for (genvar m = 0; m < LANES; m++) begin : g_retake
+      a_take_once :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+        i_take_valid[l] && take_valid_r[m] |->
+            (i_take_host[l] != take_host_r[m]) || (i_take_tag[l] != take_tag_r[m]))
+      else $error("epm_host_tags: response taken again in the cycle before its tag clears");
+    end
 
     a_pending_inflight :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (pending_r[l] & ~inflight_r) == '0)
