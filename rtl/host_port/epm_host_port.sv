@@ -581,6 +581,7 @@ module epm_host_port
         .i_err_host        (err_host[l]),
         .i_err_tag         (err_tag[l]),
         .i_credit_ok       (rsp_credit_ok[l]),
+        .i_credit_ahead    (rsp_credit_ok[(l+1)%LANES]),
         .i_pending         (pending[l]),
         .i_pending_lat     (pending_lat[l]),
         .i_pending_any     (pending_any[l]),

@@ -29,8 +29,10 @@ module epm_host_rsp_lane
     input logic           [HOST_W-1:0] i_err_host,
     input epm_tag_t                    i_err_tag,
 
-    // Response credits as this lane sees them
+    // Response credits as this lane sees them, and as it will see them in
+    // the next cycle unless a response is taken in this one
     input logic [HOSTS-1:0] i_credit_ok,
+    input logic [HOSTS-1:0] i_credit_ahead,
 
     // Tag table
     input  logic     [ HOSTS-1:0][TAGS-1:0] i_pending,
@@ -222,6 +224,8 @@ module epm_host_rsp_lane
   logic     [ HOSTS-1:0] host_all;
   logic                  host_first_valid;
   logic                  host_all_valid;
+  logic                  host_ready;
+  logic                  lat_hold;
   logic     [HOST_W-1:0] host_sel;
   logic     [  TAGS-1:0] row_all;
   logic     [  TAGS-1:0] row_first;
@@ -235,14 +239,31 @@ module epm_host_rsp_lane
   logic                  short_valid;
   logic                  short_take;
 
-  assign host_first = i_pending_lat & i_credit_ok;
-  assign host_all   = i_pending_any & i_credit_ok;
-
   if (HOSTS > 1) begin : g_host_arb
+    // The host is chosen a cycle ahead from the pending bits of this cycle and
+    // registered, so that the tag pick starts from a register and the credit
+    // views stay off it. The choice reads the view of the lane's role in the
+    // next cycle, because a host holding one credit is seen on a lane only
+    // every other cycle. Takes of this cycle are not in that view, so the
+    // chosen host's view is read again in the cycle the host is used, and a
+    // host chosen without a credit left picks nothing.
+    logic [ HOSTS-1:0] host_lat_now;
+    logic [ HOSTS-1:0] host_any_now;
     logic [ HOSTS-1:0] unused_host_first_grant;
     logic [ HOSTS-1:0] unused_host_all_grant;
     logic [HOST_W-1:0] host_first_index;
     logic [HOST_W-1:0] host_all_index;
+    logic              host_valid_r;
+    logic [HOST_W-1:0] host_sel_r;
+    logic              unused_summaries;
+
+    for (genvar h = 0; h < HOSTS; h++) begin : g_host_now
+      assign host_lat_now[h] = |(i_pending[h] & i_tag_lat[h]);
+      assign host_any_now[h] = |i_pending[h];
+    end
+
+    assign host_first = host_lat_now & i_credit_ahead;
+    assign host_all   = host_any_now & i_credit_ahead;
 
     epm_rr_arb #(
         .N(HOSTS)
@@ -268,14 +289,43 @@ module epm_host_rsp_lane
         .o_grant_valid(host_all_valid)
     );
 
-    assign host_sel = host_first_valid ? host_first_index : host_all_index;
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        host_valid_r <= 1'b0;
+      end else begin
+        host_valid_r <= host_all_valid && !i_flush;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (host_all_valid) begin
+        host_sel_r <= host_first_valid ? host_first_index : host_all_index;
+      end
+    end
+
+    assign host_sel         = host_sel_r;
+    assign host_ready       = host_valid_r && i_credit_ok[host_sel_r];
+
+    // A latency-class short response that has a credit now but is not yet
+    // chosen holds back every bandwidth-class pick and the bypass for the
+    // cycle, so the lag of the host choice never lets a bandwidth-class
+    // response go first.
+    assign lat_hold         = |(host_lat_now & i_credit_ok);
+    assign unused_summaries = ^{i_pending_lat, i_pending_any};
   end else begin : g_host_one
+    logic unused_ahead;
+
+    assign unused_ahead     = ^i_credit_ahead;
+    assign host_first       = i_pending_lat & i_credit_ok;
+    assign host_all         = i_pending_any & i_credit_ok;
     assign host_first_valid = host_first[0];
     assign host_all_valid   = host_all[0];
+    assign host_ready       = host_all_valid;
     assign host_sel         = '0;
+    assign lat_hold         = 1'b0;
   end
 
-  assign row_all   = host_all_valid ? i_pending[host_sel] : '0;
+  assign row_all   = host_ready ? i_pending[host_sel] : '0;
   assign row_first = row_all & i_tag_lat[host_sel];
 
   epm_rr_arb #(
@@ -350,7 +400,7 @@ module epm_host_rsp_lane
   );
 
   assign cat_sel     = cat_first_valid ? cat_first_index : cat_all_index;
-  assign take        = pick_enable && cat_all_valid;
+  assign take        = pick_enable && cat_all_valid && (cat_first_valid || !lat_hold);
   assign o_line_take = take && (cat_sel == 2'(CAT_LINE));
   assign short_take  = take && (cat_sel == 2'(CAT_SHORT));
   assign error_take  = take && (cat_sel == 2'(CAT_ERROR));
@@ -519,8 +569,9 @@ module epm_host_rsp_lane
   end
 
   // ---- Push ----
-  assign o_bypass_open = !i_flush && !s1_valid_r && !s2_valid_r && !cat_all_valid && !i_rsp_full;
-  assign o_rsp_push    = s2_push || i_bypass;
+  assign o_bypass_open = !i_flush && !s1_valid_r && !s2_valid_r && !cat_all_valid && !lat_hold &&
+      !i_rsp_full;
+  assign o_rsp_push = s2_push || i_bypass;
 
   always_comb begin
     o_rsp_data = '0;
