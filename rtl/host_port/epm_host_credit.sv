@@ -310,14 +310,18 @@ module epm_host_credit
 
   // ---- Response credits ----
   // The grants from the host and the takes of the response pick are counted
-  // the same way.
-  logic [HOSTS-1:0][RSP_CREDIT_W-1:0] rsp_credit_r;
-  logic [HOSTS-1:0][RSP_CREDIT_W-1:0] rsp_now;
-  logic [HOSTS-1:0][             1:0] granted;
-  logic [HOSTS-1:0][             1:0] granted_r;
-  logic [HOSTS-1:0][             1:0] taken;
-  logic [HOSTS-1:0][             1:0] taken_r;
-  logic [LANES-1:0][       HOSTS-1:0] rsp_ok_r;
+  // the same way. Each view is registered as three compares, for zero, one
+  // and two responses taken in the cycle, and the registered count of those
+  // takes selects one in the next cycle, so the response pick ends at that
+  // count and not at the compares.
+  logic [HOSTS-1:0][RSP_CREDIT_W-1:0]      rsp_credit_r;
+  logic [HOSTS-1:0][RSP_CREDIT_W-1:0]      rsp_now;
+  logic [HOSTS-1:0][             1:0]      granted;
+  logic [HOSTS-1:0][             1:0]      granted_r;
+  logic [HOSTS-1:0][             1:0]      taken;
+  logic [HOSTS-1:0][             1:0]      taken_r;
+  logic [LANES-1:0][       HOSTS-1:0][2:0] rsp_ok_r;
+  logic [LANES-1:0][       HOSTS-1:0]      rsp_view;
 
   for (genvar h = 0; h < HOSTS; h++) begin : g_rsp_now
     assign rsp_now[h] = rsp_credit_r[h] + RSP_CREDIT_W'(granted_r[h]) - RSP_CREDIT_W'(taken_r[h]);
@@ -354,17 +358,27 @@ module epm_host_credit
 
           need = ((LANES == 1) || (primary_nxt == 1'(l))) ?
               (RSP_CREDIT_W + 1)'(1) : (RSP_CREDIT_W + 1)'(2);
-          unique case (taken[h])
-            2'd0:    rsp_ok_r[l][h] <= ({1'b0, rsp_now[h]} >= need);
-            2'd1:    rsp_ok_r[l][h] <= ({1'b0, rsp_now[h]} >= need + 1'b1);
-            default: rsp_ok_r[l][h] <= ({1'b0, rsp_now[h]} >= need + (RSP_CREDIT_W + 1)'(2));
-          endcase
+          rsp_ok_r[l][h][0] <= ({1'b0, rsp_now[h]} >= need);
+          rsp_ok_r[l][h][1] <= ({1'b0, rsp_now[h]} >= need + 1'b1);
+          rsp_ok_r[l][h][2] <= ({1'b0, rsp_now[h]} >= need + (RSP_CREDIT_W + 1)'(2));
         end
       end
     end
   end
 
-  assign o_rsp_credit_ok = rsp_ok_r;
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      for (int h = 0; h < HOSTS; h++) begin
+        unique case (taken_r[h])
+          2'd0:    rsp_view[l][h] = rsp_ok_r[l][h][0];
+          2'd1:    rsp_view[l][h] = rsp_ok_r[l][h][1];
+          default: rsp_view[l][h] = rsp_ok_r[l][h][2];
+        endcase
+      end
+    end
+  end
+
+  assign o_rsp_credit_ok = rsp_view;
 
   // ---- Inputs not used by every build ----
   logic unused_inputs;
@@ -428,7 +442,7 @@ module epm_host_credit
   // lanes and the responses taken in a cycle never exceed that count.
   for (genvar h = 0; h < HOSTS; h++) begin : g_rsp_conserve_checks
     for (genvar l = 0; l < LANES; l++) begin : g_lane
-      assign sva_rsp_view[h][l] = rsp_ok_r[l][h];
+      assign sva_rsp_view[h][l] = rsp_view[l][h];
     end
 
     a_rsp_views_within_count :
