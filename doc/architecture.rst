@@ -247,10 +247,12 @@ the remainder is held by the host or sits in a crossing.
 Every counter registers the uses and returns of a cycle per host and class, and
 adds them to the count in the next cycle. The current value of a counter is the
 count plus its registered events. The check of a popped message compares that
-value with the allocation. The views used by the credit return and the response
-pick are registered, and each is chosen by the number of returns or responses of
-the cycle from compares prepared for zero, one and two, so no late pick reaches an
-adder.
+value with the allocation. The views used by the credit return are registered,
+and each is chosen by the number of returns of the cycle from compares prepared
+for zero, one and two, so no late pick reaches an adder. The response views keep
+all three compares in registers, and the registered number of responses taken in
+the cycle selects one of them in the next cycle, so the response pick ends at
+that count.
 
 A message popped in core cycle ``n`` is counted in use from cycle ``n + 1``. A
 message with no room in its counter is dropped as a protocol error and takes no
@@ -295,6 +297,36 @@ open. The credit counters assert that credits in use and to return never exceed
 the allocation, that no more credits are returned in a cycle than are waiting,
 that the lane views and the responses taken in a cycle never exceed a host's
 response credits, and that no counter wraps.
+
+3.2 Host Port Responses
+-----------------------
+
+Each lane takes at most one response a cycle from three categories: lines from
+the response buffer, short responses (write completions and admission rejects)
+held as pending bits in the tag table, and decoder errors. Latency-class
+candidates of every category go first, and the categories take turns within a
+class. A line that arrives while its lane has nothing queued goes straight into
+the response crossing.
+
+In the switched build the host of a short response is chosen one cycle ahead,
+from the pending bits of the current cycle and the credit view that the lane
+will have in the next cycle, and the choice is registered. The tag pick then
+starts from that register, and the host's own credit view is checked again in
+the cycle of the pick. A short response whose host holds a credit can be taken in
+the cycle after its pending bit is set, and one cycle later when the credit
+itself has just arrived. While a latency-class short response with a credit waits for the
+host choice, the lane takes no bandwidth-class response and no bypass line, so
+the class order holds.
+
+A taken response is registered and clears its tag in the tag table one cycle
+later. In that cycle the lane's pending view masks the tag out, and the
+in-flight bit stays set. This is safe because the host cannot reuse a tag before
+its response has crossed. The tag table asserts that no tag is taken twice.
+
+The arrival time of every read is stored per host and tag in a register-file
+macro for the latency histograms. The RAM wrapper registers the write of such a
+folded macro, with its bit mask decoded per row and slot, and serves a read of
+the word written in the cycle before from that register.
 
 4 Tracker and Hazards
 =====================
