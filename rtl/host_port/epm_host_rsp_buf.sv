@@ -119,12 +119,14 @@ module epm_host_rsp_buf
   end
 
   // ---- Slot updates ----
+  logic [LANES-1:0][BUF_SLOTS-1:0] cand_grant;
+
   always_comb begin
     pending_nxt = pending_r;
     free_nxt    = free_r;
     for (int l = 0; l < LANES; l++) begin
       if (i_take[l]) begin
-        pending_nxt[o_cand_slot[l]] = 1'b0;
+        pending_nxt = pending_nxt & ~cand_grant[l];
       end
       if (o_read_grant[l]) begin
         free_nxt[i_read_slot[l]] = 1'b1;
@@ -168,8 +170,8 @@ module epm_host_rsp_buf
   for (genvar l = 0; l < LANES; l++) begin : g_cand
     logic [BUF_SLOTS-1:0] eligible;
     logic [BUF_SLOTS-1:0] first;
-    logic [BUF_SLOTS-1:0] unused_first_grant;
-    logic [BUF_SLOTS-1:0] unused_all_grant;
+    logic [BUF_SLOTS-1:0] first_grant;
+    logic [BUF_SLOTS-1:0] all_grant;
     logic [   SLOT_W-1:0] first_index;
     logic [   SLOT_W-1:0] all_index;
     logic                 first_valid;
@@ -194,7 +196,7 @@ module epm_host_rsp_buf
         .i_rst_n      (i_rst_n),
         .i_req        (first),
         .i_advance    (i_take[l] && first_valid),
-        .o_grant      (unused_first_grant),
+        .o_grant      (first_grant),
         .o_grant_index(first_index),
         .o_grant_valid(first_valid)
     );
@@ -206,18 +208,33 @@ module epm_host_rsp_buf
         .i_rst_n      (i_rst_n),
         .i_req        (eligible),
         .i_advance    (i_take[l] && !first_valid),
-        .o_grant      (unused_all_grant),
+        .o_grant      (all_grant),
         .o_grant_index(all_index),
         .o_grant_valid(all_valid)
     );
 
-    assign o_cand_valid[l]  = all_valid;
-    assign o_cand_lat[l]    = first_valid;
-    assign o_cand_slot[l]   = first_valid ? first_index : all_index;
-    assign o_cand_drop[l]   = drop_r[o_cand_slot[l]] || i_flush;
-    assign o_cand_host[l]   = host_r[o_cand_slot[l]];
-    assign o_cand_tag[l]    = tag_r[o_cand_slot[l]];
-    assign o_cand_poison[l] = poison_r[o_cand_slot[l]];
+    // The slot fields are gathered with the one-hot grant rather than read
+    // through its index, which keeps the encode off the path to the take.
+    assign o_cand_valid[l] = all_valid;
+    assign o_cand_lat[l]   = first_valid;
+    assign o_cand_slot[l]  = first_valid ? first_index : all_index;
+    assign cand_grant[l]   = first_valid ? first_grant : all_grant;
+
+    always_comb begin
+      logic drop;
+
+      drop             = 1'b0;
+      o_cand_host[l]   = '0;
+      o_cand_tag[l]    = '0;
+      o_cand_poison[l] = 1'b0;
+      for (int s = 0; s < BUF_SLOTS; s++) begin
+        drop             = drop | (cand_grant[l][s] & drop_r[s]);
+        o_cand_host[l]   = o_cand_host[l] | ({HOST_W{cand_grant[l][s]}} & host_r[s]);
+        o_cand_tag[l]    = o_cand_tag[l] | ({TAG_W{cand_grant[l][s]}} & tag_r[s]);
+        o_cand_poison[l] = o_cand_poison[l] | (cand_grant[l][s] & poison_r[s]);
+      end
+      o_cand_drop[l] = drop || i_flush;
+    end
   end
 
   // ---- Bank reads ----
@@ -288,6 +305,12 @@ module epm_host_rsp_buf
   // ---- Assertions ----
 `ifndef SYNTHESIS
   for (genvar l = 0; l < LANES; l++) begin : g_checks
+    a_cand_grant :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cand_valid[l] |-> $onehot(
+        cand_grant[l]
+    ) && cand_grant[l][o_cand_slot[l]])
+    else $error("epm_host_rsp_buf: candidate grant does not match its slot");
+
     a_take_candidate :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take[l] |-> o_cand_valid[l])
     else $error("epm_host_rsp_buf: line taken without a candidate");
