@@ -469,6 +469,7 @@ module epm_qos
   logic                                           scrub_pop;
   epm_dec_req_t                                   clear_req;
   logic                                           clear_empty;
+  logic                                           clear_idle;
   epm_dec_req_t                                   scrub_req;
   epm_line_t                                      scrub_data;
   logic                                           scrub_empty;
@@ -531,6 +532,7 @@ module epm_qos
       .i_scrub_min_rate (scrub_min_rate_r),
       .o_clear_req      (clear_req),
       .o_clear_empty    (clear_empty),
+      .o_clear_idle     (clear_idle),
       .o_scrub_req      (scrub_req),
       .o_scrub_data     (scrub_data),
       .o_scrub_empty    (scrub_empty),
@@ -661,8 +663,10 @@ module epm_qos
   // ---- Bypass ----
   // A read that reaches an idle unit goes to stage B in the next cycle. Only
   // reads take this path, because writes have no latency target and would need
-  // a line register. An idle unit has no request vector set, so stage A grants
-  // nothing in a bypass cycle.
+  // a line register. Zero writes that wait for idle capacity do not stop it,
+  // since a host read ranks above them anyway, and one of them may be granted
+  // in the bypass cycle. Every other requester has no request vector set in
+  // an idle unit.
   //
   // The bypassed read also joins its queue, as every arrival does, so the
   // bypass decision stays off the pool and the look-ahead compares. It leaves
@@ -672,8 +676,8 @@ module epm_qos
   // bypass. So no bypass follows a bypass directly, and a request arriving
   // with a bypassed read waits one cycle more.
 
-  assign unit_empty = (&pool_empty) && (park_valid == '0) && clear_empty && scrub_empty &&
-      (fetch_valid == '0);
+  assign unit_empty = (&pool_empty) && (park_valid == '0) && (clear_empty || clear_idle) &&
+      scrub_empty && (fetch_valid == '0);
 
   always_comb begin
     for (int lane = 0; lane < NLANES; lane++) begin
@@ -912,9 +916,17 @@ module epm_qos
     &o_adm_valid |-> o_adm_req[0].sc != o_adm_req[1].sc)
   else $error("epm_qos: two admissions to one subchannel");
 
+  // Rank 6 of the specification, on idle capacity
+  localparam int CLEAR_IDLE_LEVEL = 5;
+
+  logic rank_idle_clear;
+
+  assign rank_idle_clear = req_rank[CLEAR_REQ][CLEAR_IDLE_LEVEL];
+
   a_bypass_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    bypass_go |-> unit_empty && grant_valid == '0)
+    bypass_go |-> unit_empty && granted[CLEAR_REQ-1:0] == '0 && !granted[SCRUB_REQ] &&
+      (!granted[CLEAR_REQ] || rank_idle_clear))
   else $error("epm_qos: bypass while the unit holds requests");
 
   // The late count of a bypass relies on no grant in the next cycle

@@ -73,6 +73,7 @@ module epm_qos_request
     // Background heads and their use
     output epm_dec_req_t o_clear_req,
     output logic         o_clear_empty,
+    output logic         o_clear_idle,
     output epm_dec_req_t o_scrub_req,
     output epm_line_t    o_scrub_data,
     output logic         o_scrub_empty,
@@ -442,6 +443,20 @@ module epm_qos_request
     end
   end
 
+  // ---- Clear head on idle capacity ----
+  // Kept apart from the rank flops, which feed the arbiter
+  logic clear_idle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_idle_r <= 1'b0;
+    end else begin
+      clear_idle_r <= !clear_lifted && !behind_nxt[0];
+    end
+  end
+
+  assign o_clear_idle = clear_idle_r;
+
   assign o_valid      = valid_r;
   assign o_sc         = sc_r;
   assign o_write      = write_r;
@@ -467,6 +482,11 @@ module epm_qos_request
         rank_r[r] == (LEVELS)'(1) << level_r[r])
     else $error("epm_qos_request: one-hot vector of requester %0d differs", r);
   end
+
+  a_clear_idle_rank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    clear_idle_r == rank_r[CLEAR_REQ][LEVEL_CLEAR])
+  else $error("epm_qos_request: idle-capacity flag differs from the clear rank");
 
   a_demands_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) clear_demands_r <= 3'd4)

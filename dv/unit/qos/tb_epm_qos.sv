@@ -37,6 +37,7 @@ module tb_epm_qos #(
   logic                                          clr_valid;
   epm_dec_req_t                                  clr_req;
   logic                                          clr_demand;
+  logic                                          clr_demand_busy;
   logic                                          clr_ready;
   logic                                          scrub_valid;
   epm_dec_req_t                                  scrub_req;
@@ -73,7 +74,7 @@ module tb_epm_qos #(
       .i_clr_valid   (clr_valid),
       .i_clr_req     (clr_req),
       .i_clr_demand  (clr_demand),
-      .i_clr_demand_busy(1'b0),
+      .i_clr_demand_busy(clr_demand_busy),
       .o_clr_ready   (clr_ready),
       .i_scrub_valid (scrub_valid),
       .i_scrub_req   (scrub_req),
@@ -182,6 +183,8 @@ module tb_epm_qos #(
   int first_grant_delay[$];
   int lat_delays[$];
   int two_grant_cycles;
+  int last_bypass_cycle = -10;
+  int clear_beside_bypass;
 
   function automatic epm_line_t random_line();
     epm_line_t value;
@@ -618,11 +621,16 @@ module tb_epm_qos #(
           grants_lat++;
           lat_delays.push_back(int'(cycle) - r.arrival);
         end else grants_bw++;
-        if (int'(cycle) == r.arrival + 1) bypass_grants++;
+        if (int'(cycle) == r.arrival + 1) begin
+          bypass_grants++;
+          last_bypass_cycle = int'(cycle);
+        end
         first_grant_delay.push_back(int'(cycle) - r.arrival);
         tag_busy[host][got.tag] = 0;
       end else if (got.source == SRC_CLEAR) begin
         clear_grants++;
+        // Stage B one cycle after a bypassed read: granted in the bypass cycle
+        if (int'(cycle) == last_bypass_cycle + 1) clear_beside_bypass++;
         if (clear_sent.size() == 0 || got != clear_sent[0])
           fail("clear request out of order or altered");
         if (!got.is_write || adm_data[k] != '0) fail("clear grant is not a zero write");
@@ -785,6 +793,7 @@ module tb_epm_qos #(
     clr_valid         = 1'b0;
     clr_req           = '0;
     clr_demand        = 1'b0;
+    clr_demand_busy   = 1'b0;
     scrub_valid       = 1'b0;
     scrub_req         = '0;
     scrub_data        = '0;
@@ -858,6 +867,88 @@ module tb_epm_qos #(
     if (count_delays(1) != 20 || count_delays(BESIDE_BYPASS_CYCLES) != 20)
       fail($sformatf("two idle reads: expected one bypass and one stage A: %p", first_grant_delay));
     first_grant_delay.delete();
+
+    // ---- Idle path beside the background clear ----
+    // Zero writes waiting for idle capacity leave the bypass open. Eight
+    // writes held in every partition keep the clear off idle capacity, and a
+    // minimum rate of 0 keeps it from rank 3.
+    note_phase("bypass beside a waiting clear");
+    wait (free_due.size() == 0);
+    qos_global.clear_min_rate = 16'd0;
+    for (int sc = 0; sc < SC; sc++) free_model_write[sc] = PART_ENTRIES - 8;
+    clear_source_on = 1'b1;
+    wait_cycles(20);
+    mark = clear_grants;
+    for (int i = 0; i < 40; i++) begin
+      int lane;
+      lane = rng.range(0, NLANES - 1);
+      shot(lane, SWITCHED ? rng.range(0, NHOSTS - 1) : lane, rng.range(0, 1), 1'b0,
+           rng.range(0, SC - 1));
+      wait_cycles(12);
+    end
+    if (clear_sent.size() == 0) fail("no zero write waited in the clear queue");
+    if (clear_grants != mark) fail("zero write granted without idle capacity");
+    if (count_delays(1) != 40 || first_grant_delay.size() != 40)
+      fail($sformatf("reads beside a waiting clear did not bypass: %p", first_grant_delay));
+    first_grant_delay.delete();
+
+    // A clear behind its minimum rate, or lifted by a demand walk, ranks
+    // above the bandwidth class, so a read takes stage A. No write room keeps
+    // the clear waiting.
+    note_phase("stage A beside a raised clear");
+    qos_global.clear_min_rate = 16'd1024;
+    for (int sc = 0; sc < SC; sc++) free_model_write[sc] = int'(qos_global.rsv_write);
+    wait_cycles(20);
+    for (int i = 0; i < 20; i++) begin
+      int lane;
+      lane = rng.range(0, NLANES - 1);
+      shot(lane, SWITCHED ? rng.range(0, NHOSTS - 1) : lane, rng.range(0, 1), 1'b0,
+           rng.range(0, SC - 1));
+      wait_cycles(12);
+    end
+    clr_demand_busy = 1'b1;
+    wait_cycles(20);
+    for (int i = 0; i < 20; i++) begin
+      int lane;
+      lane = rng.range(0, NLANES - 1);
+      shot(lane, SWITCHED ? rng.range(0, NHOSTS - 1) : lane, rng.range(0, 1), 1'b0,
+           rng.range(0, SC - 1));
+      wait_cycles(12);
+    end
+    if (count_delays(POOL_PATH_CYCLES) != 40 || first_grant_delay.size() != 40)
+      fail($sformatf("reads beside a raised clear did not take stage A: %p", first_grant_delay));
+    first_grant_delay.delete();
+    clr_demand_busy = 1'b0;
+    qos_global.clear_min_rate = 16'd0;
+    for (int sc = 0; sc < SC; sc++) free_model_write[sc] = PART_ENTRIES;
+    drain(5000);
+
+    // With idle capacity the clear is granted in most cycles, and a read that
+    // finds no grant of the cycle before bypasses, beside the clear's grant
+    // of its own cycle.
+    note_phase("bypass beside a running clear");
+    free_min = 2;
+    free_max = 20;
+    clear_source_on = 1'b1;
+    for (int i = 0; i < 200; i++) begin
+      int lane;
+      lane = rng.range(0, NLANES - 1);
+      shot(lane, SWITCHED ? rng.range(0, NHOSTS - 1) : lane, rng.range(0, 1), 1'b0,
+           rng.range(0, SC - 1));
+      wait_cycles(rng.range(12, 30));
+    end
+    if (first_grant_delay.size() != 200 ||
+        count_delays(1) + count_delays(POOL_PATH_CYCLES) != 200)
+      fail($sformatf("reads beside a running clear took other paths: %p", first_grant_delay));
+    check_stimulus("bypasses beside a running clear", count_delays(1), 1);
+    check_stimulus("clear grants in a bypass cycle", clear_beside_bypass, 1);
+    $display("tb_epm_qos: beside a running clear %0d of 200 reads bypassed, %0d clear grants in their cycle",
+             count_delays(1), clear_beside_bypass);
+    first_grant_delay.delete();
+    drain(5000);
+    default_settings();
+    free_min = 5;
+    free_max = 200;
 
     // ---- Random traffic ----
     note_phase("random");
