@@ -345,6 +345,10 @@ module epm_qos
   logic [1:0]           stage_valid;
   logic [1:0][SC_W-1:0] stage_sc;
   logic [1:0]           stage_write;
+  logic [1:0]           fetch_clear;
+  logic [1:0]           defer_valid;
+  logic [1:0][SC_W-1:0] defer_sc;
+  logic                 defer_busy;
 
   always_comb begin
     for (int sc = 0; sc < SUBCHANNELS; sc++) begin
@@ -358,6 +362,9 @@ module epm_qos
         if (stage_valid[k] && (int'(stage_sc[k]) == sc)) begin
           busy_read[sc]  = busy_read[sc] + 2'(!stage_write[k]);
           busy_write[sc] = busy_write[sc] + 2'(stage_write[k]);
+        end
+        if (defer_valid[k] && (int'(defer_sc[k]) == sc)) begin
+          busy_write[sc] = busy_write[sc] + 2'd1;
         end
       end
     end
@@ -650,6 +657,10 @@ module epm_qos
       .o_stage_valid  (stage_valid),
       .o_stage_sc     (stage_sc),
       .o_stage_write  (stage_write),
+      .o_fetch_clear  (fetch_clear),
+      .o_defer_valid  (defer_valid),
+      .o_defer_sc     (defer_sc),
+      .o_defer_busy   (defer_busy),
       .o_scrub_fetch  (scrub_fetch),
       .o_scrub_pop    (scrub_pop),
       .o_kill_retire  (kill_retire),
@@ -663,10 +674,11 @@ module epm_qos
   // ---- Bypass ----
   // A read that reaches an idle unit goes to stage B in the next cycle. Only
   // reads take this path, because writes have no latency target and would need
-  // a line register. Zero writes that wait for idle capacity do not stop it,
-  // since a host read ranks above them anyway, and one of them may be granted
-  // in the bypass cycle. Every other requester has no request vector set in
-  // an idle unit.
+  // a line register. Zero writes on idle capacity do not stop it, since a
+  // host read ranks above them anyway. One of them may be granted in the
+  // bypass cycle, and one granted in the cycle before is deferred behind the
+  // read at stage B. Every other requester has no request vector set in an
+  // idle unit.
   //
   // The bypassed read also joins its queue, as every arrival does, so the
   // bypass decision stays off the pool and the look-ahead compares. It leaves
@@ -677,7 +689,7 @@ module epm_qos
   // with a bypassed read waits one cycle more.
 
   assign unit_empty = (&pool_empty) && (park_valid == '0) && (clear_empty || clear_idle) &&
-      scrub_empty && (fetch_valid == '0);
+      scrub_empty && ((fetch_valid & ~fetch_clear) == '0) && !defer_busy;
 
   always_comb begin
     for (int lane = 0; lane < NLANES; lane++) begin

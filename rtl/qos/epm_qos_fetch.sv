@@ -55,6 +55,10 @@ module epm_qos_fetch
     output logic [1:0]           o_stage_valid,
     output logic [1:0][SC_W-1:0] o_stage_sc,
     output logic [1:0]           o_stage_write,
+    output logic [1:0]           o_fetch_clear,
+    output logic [1:0]           o_defer_valid,
+    output logic [1:0][SC_W-1:0] o_defer_sc,
+    output logic                 o_defer_busy,
     output logic                 o_scrub_fetch,
     output logic                 o_scrub_pop,
 
@@ -212,9 +216,32 @@ module epm_qos_fetch
     end
   end
 
+  // ---- Deferred zero writes ----
+  // A bypass may meet zero writes of the clear granted in the cycle before
+  // it. They are held for one cycle and enter stage B behind the bypassed
+  // read, and the writes fetched meanwhile are held in turn, so the clear
+  // keeps its order. Stage A grants nothing in the cycle after a bypass, so
+  // the hold empties two cycles later.
+  logic         [1:0] defer_valid_r;
+  epm_dec_req_t [1:0] defer_req_r;
+  logic               defer_busy;
+  logic         [1:0] defer_take;
+
+  assign defer_busy = (defer_valid_r != '0);
+  assign defer_take = (i_bypass_valid || defer_busy) ? adm_valid_r : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      defer_valid_r <= '0;
+      defer_req_r   <= '0;
+    end else begin
+      defer_valid_r <= defer_take;
+      defer_req_r   <= adm_req_r;
+    end
+  end
+
   // ---- Bypassed read ----
-  // The bypass enters stage B in place 0 from its own arrival register. No
-  // grant is fetched in the cycle before, so both stage B registers are empty.
+  // The bypass enters stage B in place 0 from its own arrival register.
   logic            [1:0]      stage_valid;
   epm_dec_req_t    [1:0]      stage_req;
   logic            [1:0][1:0] stage_source;
@@ -225,10 +252,15 @@ module epm_qos_fetch
     stage_req    = adm_req_r;
     stage_source = adm_source_r;
     stage_credit = credit_r;
+    if (i_bypass_valid || defer_busy) begin
+      stage_valid  = defer_valid_r;
+      stage_req    = defer_req_r;
+      stage_source = {DATA_ZERO, DATA_ZERO};
+      stage_credit = '0;
+    end
     if (i_bypass_valid) begin
       stage_valid[0]        = 1'b1;
       stage_req[0]          = i_bypass_req;
-      stage_source[0]       = DATA_ZERO;
       stage_credit[0].valid = 1'b1;
       stage_credit[0].lane  = i_bypass_req.lane;
       stage_credit[0].host  = i_bypass_req.host;
@@ -273,6 +305,13 @@ module epm_qos_fetch
   assign o_fetch_sc    = fetch_sc_r;
   assign o_fetch_write = fetch_write_r;
   assign o_scrub_fetch = (fetch_valid_r & fetch_scrub_r) != '0;
+  assign o_fetch_clear = fetch_clear_r;
+  assign o_defer_valid = defer_take;
+  assign o_defer_busy  = defer_busy;
+
+  for (genvar k = 0; k < 2; k++) begin : g_defer
+    assign o_defer_sc[k] = adm_req_r[k].sc;
+  end
 
   for (genvar k = 0; k < 2; k++) begin : g_stage
     assign o_stage_valid[k] = stage_valid[k];
@@ -283,8 +322,20 @@ module epm_qos_fetch
   // ---- Assertions ----
 `ifndef SYNTHESIS
   a_bypass_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bypass_valid |-> adm_valid_r == '0)
-  else $error("epm_qos: bypass meets a fetched grant in stage B");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bypass_valid |-> !defer_busy)
+  else $error("epm_qos: bypass meets deferred zero writes in stage B");
+
+  for (genvar k = 0; k < 2; k++) begin : g_defer_checks
+    a_defer_clear_only :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      defer_take[k] |-> adm_req_r[k].source == SRC_CLEAR && adm_req_r[k].is_write &&
+        adm_source_r[k] == DATA_ZERO)
+    else $error("epm_qos: deferred request %0d is not a zero write of the clear", k);
+  end
+
+  a_defer_ends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) defer_busy |-> ##2 !defer_busy)
+  else $error("epm_qos: deferred zero writes held for more than two cycles");
 
   a_one_pool_write_per_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

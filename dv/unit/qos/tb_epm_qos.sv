@@ -185,6 +185,7 @@ module tb_epm_qos #(
   int two_grant_cycles;
   int last_bypass_cycle = -10;
   int clear_beside_bypass;
+  int deferred_cycles;
 
   function automatic epm_line_t random_line();
     epm_line_t value;
@@ -629,7 +630,6 @@ module tb_epm_qos #(
         tag_busy[host][got.tag] = 0;
       end else if (got.source == SRC_CLEAR) begin
         clear_grants++;
-        // Stage B one cycle after a bypassed read: granted in the bypass cycle
         if (int'(cycle) == last_bypass_cycle + 1) clear_beside_bypass++;
         if (clear_sent.size() == 0 || got != clear_sent[0])
           fail("clear request out of order or altered");
@@ -663,6 +663,8 @@ module tb_epm_qos #(
       credits[host][cls]++;
       lane_slots[credit_evt[k].lane]--;
     end
+
+    if (u_dut.u_fetch.defer_busy) deferred_cycles++;
 
     stall.check(cycle, work_waiting());
   endtask
@@ -923,9 +925,9 @@ module tb_epm_qos #(
     for (int sc = 0; sc < SC; sc++) free_model_write[sc] = PART_ENTRIES;
     drain(5000);
 
-    // With idle capacity the clear is granted in most cycles, and a read that
-    // finds no grant of the cycle before bypasses, beside the clear's grant
-    // of its own cycle.
+    // With idle capacity the clear is granted in most cycles. A read still
+    // bypasses, and a zero write granted in the cycle before is deferred
+    // behind it at stage B.
     note_phase("bypass beside a running clear");
     free_min = 2;
     free_max = 20;
@@ -937,13 +939,12 @@ module tb_epm_qos #(
            rng.range(0, SC - 1));
       wait_cycles(rng.range(12, 30));
     end
-    if (first_grant_delay.size() != 200 ||
-        count_delays(1) + count_delays(POOL_PATH_CYCLES) != 200)
-      fail($sformatf("reads beside a running clear took other paths: %p", first_grant_delay));
-    check_stimulus("bypasses beside a running clear", count_delays(1), 1);
-    check_stimulus("clear grants in a bypass cycle", clear_beside_bypass, 1);
-    $display("tb_epm_qos: beside a running clear %0d of 200 reads bypassed, %0d clear grants in their cycle",
-             count_delays(1), clear_beside_bypass);
+    if (first_grant_delay.size() != 200 || count_delays(1) != 200)
+      fail($sformatf("reads beside a running clear did not bypass: %p", first_grant_delay));
+    check_stimulus("zero writes admitted in the cycle after a bypass", clear_beside_bypass, 1);
+    check_stimulus("cycles with deferred zero writes", deferred_cycles, 1);
+    $display("tb_epm_qos: beside a running clear %0d zero writes followed a bypass, %0d cycles deferred",
+             clear_beside_bypass, deferred_cycles);
     first_grant_delay.delete();
     drain(5000);
     default_settings();
