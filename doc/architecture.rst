@@ -97,8 +97,9 @@ cycle, to different subchannels and with at most one write from any pool bank.
 Stage B in the tracker rechecks the extent, makes the zero-fill decision against
 the live clear map and writes the write data into the subchannel's write buffer.
 In the next cycle the tracker compares the line against the 64 entries of its
-partition and allocates the entry. A request that reaches an empty QoS unit skips
-stage A.
+partition and allocates the entry. A read that reaches a QoS unit that holds no
+request, or only zero writes of the background clear waiting for idle capacity,
+skips stage A.
 
 Stage A picks over registered request vectors. Every requester (each host queue,
 the clear queue and the scrub queue) has a register holding its valid bit,
@@ -127,9 +128,23 @@ cycles after it arrives. Whether a queue holds one entry or more is kept in flag
 beside its count, so no count add lies before a request vector.
 
 The empty bypass reads only registers of the unit (the room of the current cycle,
-the read budget, the token profile and the empty flags) besides the arriving
-request, so the idle path keeps one admission cycle. The bypass decision drives
-neither the pool nor the look-ahead compares. A bypassed read joins its queue like
+the read budget, the token profile, the empty flags and a flag set while the head
+of the clear queue ranks on idle capacity) besides the arriving request, so the
+idle path keeps one admission cycle. The flag is a flop of its own beside the
+rank flops of the clear request vector, so the bypass adds no load to the
+arbiter's inputs. A zero write on idle capacity does not stop the bypass,
+because a host read ranks above it in stage A anyway. A zero write granted in
+the cycle before the bypass is in the pool read cycle and would meet the read at
+stage B, possibly on its subchannel. Stage B therefore holds the zero writes of
+its registers for one cycle while a bypassed read passes, and the zero writes
+fetched meanwhile are held in turn, so the clear keeps its order. Stage A grants
+nothing in the cycle after a bypass, so the hold empties two cycles later, and
+no bypass is taken while it holds a write. Held writes count as busy write
+entries of their subchannels. A zero write uses a write entry where the read
+uses a read entry, so the grant of neither changes the room of the other. A
+zero write behind its minimum rate or lifted by a demand walk ranks above the
+bandwidth class and closes the bypass, so the clear keeps its specified rates. The bypass decision drives neither the pool nor the look-ahead
+compares. A bypassed read joins its queue like
 any other arrival, and leaves it and frees its entry in the next cycle. Every
 lane's request is registered as it arrives, and the registered bypass pick
 selects one of these registers into stage B. The bypass is counted against its

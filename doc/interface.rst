@@ -1270,6 +1270,26 @@ after its request message at the host port. When other queues of its rank ask fo
 the same subchannel, it is granted no later than the grant to that subchannel
 that follows one grant to each of them.
 
+A host read skips stage A and enters stage B in the core cycle after the one in
+which it arrives at the pool, when it meets the free-entry, read-limit, tokens and
+port conditions above and the following all hold in its arrival cycle:
+
+* the ingress pools hold no other request and no write is parked,
+* no patrol scrub request waits for admission,
+* every zero write of the background clear that waits for admission ranks at 6
+  (section 12.2),
+* stage A granted nothing in the cycle before, apart from a zero write,
+* no read skipped stage A in the cycle before, and no zero write waits to
+  enter stage B behind a read that skipped it.
+
+At most one read a cycle skips stage A, a latency-class read ahead of a
+bandwidth-class one and otherwise the lowest lane. A read does not skip stage A
+when a lower lane delivers a request of its host and class in the same cycle. A
+zero write granted in the cycle before a read arrives that skips stage A enters
+stage B one cycle late, in the cycle after the read, and a zero write granted in
+the read's arrival cycle then enters stage B one cycle late as well. Stage A
+grants nothing in the cycle after a read skips it.
+
 Within each queue the first-ready first-come rule applies. Among the requests
 whose next command the bank and its timings allow, the oldest goes first, after
 the ranks below. Column commands (RD, WR) and row commands (ACT, PRE) are picked
