@@ -65,7 +65,9 @@ with assertions and with Verilator line and user coverage of the RTL (the testbe
 is compiled without line coverage), so each run of `make test` leaves the coverage
 data that `make coverage` merges. Mutants are built with the same flags and object
 cache as the unit tests, each generated C++ file compiled on its own, so a mutant
-recompiles only the files that its line changes.
+recompiles only the files that its line changes. Once a binary is linked, the other files of its
+build folder are deleted (`KEEP_OBJECTS=1` keeps them), and each mutant's copy of the
+tree is deleted once its row has its result, so a run keeps little on disk.
 `make test` prints one line per test and closes with `N passed, N failed`. A test
 listed as a known failure runs and is reported as XFAIL, but does not fail the
 target, and one that passes is reported as XPASS. A known failure that does not
@@ -144,9 +146,8 @@ printed only. The host lanes carry at most 0.83 lines a cycle each.
 Pre-layout synthesis at the slow corner (`make synth`, one run per unit, through
 `make -f syn/syn.mk synth/<build>/<unit>`) gave the figures below, each on the RTL
 named in its row. Core-clock inputs and outputs of a unit carry their 30% budget as
-a maximum and minimum delay at the port. The switched QoS was not synthesized on
-this tree, because its run waited for memory on the shared machine until the time
-set for it ran out.
+a maximum and minimum delay at the port. The switched QoS has not been synthesized
+on this tree.
 
 | Unit (build) | Cells | Area (um2) | Worst setup slack | Worst path | RTL |
 |---|---|---|---|---|---|
@@ -154,7 +155,7 @@ set for it ran out.
 | host_port (switched), by module | 325,648 (74 macros) | 48,696 | core -547 ps, host +1,143 ps | the ingress stamp address to the stamp RAMs' write mask, where one gate drives 64 mask pins unbuffered; next -522 ps from `o_rsp_credit_ok` through the host, tag and category picks to the tag table. Largest modules: tags 119,831 cells, response buffer 88,000, each response lane about 41,000 | this tree |
 | decode (direct) | 45,880 | 4,233 | +275 ps | `i_msg[538]` to the stage-1 extent register | this tree |
 | decode (switched) | 59,760 | 5,439 | +46 ps | `i_msg[562]` to the stage-1 extent register | this tree |
-| extent_mgr (direct), by module | 160,891 | 20,870 | -61 ps | `i_clr_admitted` through the clear engine to `o_update[54]`, 19 levels, and six more `o_update` bits miss the in-to-out budget (input to register +126 ps, register to register +373 ps). With the stopped-clear lift taken out of a copy of this tree the same run gives 160,102 cells and +52 ps on the same path, and its mapped path starts with three fewer cells | this tree |
+| extent_mgr (direct), by module | 159,920 | 20,846 | +170 ps | a clear engine register to `o_update[54]`, 22 cells, with the admission report of the zero writes registered (input to output +241 ps from `i_epoch_idle[0]` to `o_update[40]`, input to register +306 ps, register to register +358 ps) | this tree |
 | qos (direct) | 130,458 (48 macros) | 19,946 | +9 ps | register to register, the request unit's rank register through the arbiter to a request-vector register, 31 levels (input to register +18 ps) | this tree |
 | tracker (direct), by module | 222,231 | 25,493 | +135 ps | `i_dp_line_valid[0]` to `o_line[1000]`, 15 levels (input to register +215 ps, register to register +621 ps) | this tree |
 | tracker (switched), by module | 212,710 | 24,447 | +167 ps | `i_dp_line_valid[2]` to `o_line[1000]`, 13 levels (input to register +207 ps, register to register +658 ps) | this tree |
@@ -189,19 +190,20 @@ commit lists as a known failure. The commits after that change the README only.
 `make pnr` (ASAP7, stock OpenROAD flow, one config and SDC) completed the layouts
 below, each on the named commit, whose RTL of that unit is the RTL of this tree.
 They ran at low priority beside other builds, so their times are long. The PHY
-interface passes clock tree synthesis since the SDC leaves a unit's own clock
-insertion out of its core input delay checks, but its one layout was stopped while
-routing, with 4,016 violations left in the router's second pass at 8.7 GB. The
-data path's first layout on this RTL's predecessor was killed by the kernel for
-lack of memory in detailed routing (7.5 GB, 2,241 violations at 30% of the first
-pass), beside other builds. Units over 40,000 cells need reduced sizes set by
-parameters, which they do not have yet, and the others do not meet timing in
-`make synth`.
+interface's first layout at 40% utilization was stopped while routing with 4,016
+violations left in the router's second pass, so its core is drawn at 30%. The data
+path's two earlier layouts were killed by the kernel for lack of memory in detailed
+routing beside other builds, and the third, with more memory free, passed. The
+PHY interface's router peaked at 10.9 GB. Units over 40,000 cells need
+reduced sizes set by parameters, which they do not have yet, and the others do not
+meet timing in `make synth`.
 
 | Unit (build), size | Commit | Cells | Area (um2) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | Routed nets | DRC | Flow time |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | refresh (direct), full size | b888bc9 | 4,591 | 597 | 41% | +79.2 ps | +102.2 ps | +396.1 ps | +50.6 ps | 4,291 of 4,291 | 0 | 45 min |
 | scrub (direct), full size | 192f46d | 9,927 | 1,102 | 22% | +167.3 ps | +89.6 ps | +668.2 ps | +40.0 ps | 10,961 of 10,961 | 0 | 68 min |
+| datapath (direct), full size | a15effc | 28,966 (24 macros) | 6,226 | 43% | +42.5 ps | +48.3 ps | +597.4 ps | +21.4 ps | 29,063 of 29,063 | 0 | 45 min |
+| phy_if (direct), full size | a15effc | 29,021 | 3,868 | 32% | +176.2 ps | +71.5 ps | +640.4 ps | +32.3 ps | 28,246 of 28,246 | 0 | 78 min |
 
 The scrubber's 2,724 pins do not fit along the edge of a die at 40% utilization,
 so `syn/config.mk` draws its core at 18%. Its first layout at 40% stopped at pin
@@ -272,7 +274,7 @@ weakness found while building the block. A release needs every one of them close
   the four stamp RAMs (64 pins, unbuffered), and by 522 ps from the response credit
   check through the host, tag and category picks to the tag table. A registered
   candidate pick for the responses made the direct host port miss by 163 ps and was
-  taken back. The switched QoS and the switched tracker were not synthesized on this
+  taken back. The switched QoS was not synthesized on this
   tree, QoS meets timing in the direct build by only 9 ps, and the direct host port
   misses hold by 2 ps at the crossing RAMs' data pins before layout.
 - The idle budget table of the architecture document assumes the empty bypass. The
@@ -282,6 +284,11 @@ weakness found while building the block. A release needs every one of them close
   back half (4.9 to 6.6 cycles) is well under the table's 8.8. A request that arrives
   in the cycle of a bypassed read takes one cycle more to stage B, and the queue-entry
   bound of section 12.4 was not measured again for that case.
+- The extent manager's drain end of a Release or Reassign takes `i_epoch_idle` to
+  `o_update` within one cycle, through 12 cells. It meets timing by 241 ps in
+  `make synth`, but the path is not registered.
+- Before layout, the switched register block misses hold by 2 ps at the histogram
+  RAM macros' address pins (`make synth`, no hold repair before layout).
 - The data path's early entry index leads a clean line by one cycle and a corrected
   line by two, where the plan says two for every line. In the direct tracker's
   netlist the one-cycle chain from the ready input to the lookup registers closed
@@ -298,24 +305,25 @@ weakness found while building the block. A release needs every one of them close
   state of the 256 banks is over a quarter of the cells and is fixed by the DRAM
   geometry. At the reduced sizes the control run's bandwidth-class reads took 2,383
   core cycles on average and at most 43,898, for a reason not measured.
-- `make pnr` has laid out the refresh and scrub units only. The data path meets
-  timing but its layout was killed for lack of memory, the PHY interface's layout
-  was stopped while routing, and the other units are over 40,000 cells without
-  reduced sizes for layout, or miss timing.
-- `.ci/run` misses its 90-minute aim on two cores. Confined to two cores
-  (`taskset -c 6,7`) in a fresh clone with an empty HOME, on commit e53a4c1, while
-  the other six cores ran builds and layouts, it passed in 7,209 s (120.2 minutes,
-  13,207 CPU-s): lint 121 s, `make test` 6,435 s (10,464 CPU-s, the top-level
-  builds finishing 51 minutes into the run), `make elab` 853 s and `make formal`
-  1,389 s beside the tests, and `make mutants` 635 s. The tests added since then
-  raise the CPU time (13,086 CPU-s for the 6-core run on 69120cf). The largest items
-  measured per piece are the two top-level builds (1,212 and 1,105 CPU-s), the 32
-  unit builds (about 1,700 CPU-s, most now compiled without optimization), the
-  region clears at the start of every top-level run (about 7,350 cycles and 10 CPU-s
-  each in `direct_smoke`), the `cdc_fifo` proof (324 to 695 CPU-s) and the mutants
-  (1,251 to 1,690 CPU-s). `decode_clear_full` (the only full-size clear) and
-  `direct_errlog_saturate` (65,535 reports per counter, which the registers cannot
-  preset) were not shortened.
+- `make pnr` has laid out the refresh, scrub, data path and PHY interface units of
+  the direct build, each at full size, and all four pass. The other units are over
+  40,000 cells without reduced sizes for layout, or miss timing, so the block does
+  not yet pass `make pnr` as a whole.
+- The time of `.ci/run` depends heavily on the load of the machine. Confined to two
+  cores (`taskset -c 6,7`) in a fresh clone with an empty HOME, on commit 75972d4,
+  while the other six cores ran builds and a layout, it passed in 4,032 s (67.2
+  minutes, 7,110 CPU-s): lint 62 s, `make test` 3,235 s (5,187 CPU-s, the top-level
+  builds 622 and 567 CPU-s), `make elab` 265 s and `make formal` 613 s beside the
+  tests, and `make mutants` 723 s (1,263 CPU-s). An earlier two-core run on e53a4c1,
+  with every other core loaded by synthesis and layout, took 7,209 s and 13,207 CPU-s
+  for nearly the same work. The run on eight cores has not been measured on this
+  tree. The largest items are the two top-level builds, the 32 unit builds, the
+  demand clears that the first writes of every top-level run wait for (about 7,480
+  cycles and 5.4 CPU-s in `direct_smoke`, as section 3.3 of the specification gives
+  them), the `cdc_fifo` proof (bounded at depth 80, because neither a PDR proof nor
+  k-induction closed in the time tried) and the mutants. `decode_clear_full` (the
+  only full-size clear, 169 CPU-s) and `direct_errlog_saturate` (65,535 reports per
+  counter, which the registers cannot preset) were not shortened.
 - Mutant M13 is killed only at the scheduler queue's level (`sched_queue_aged`),
   because the column pick's aged bit that it changes is read nowhere in the
   scheduler. M19 still survives `sched_write_rate` and stays waived. The text of
