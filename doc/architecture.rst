@@ -689,7 +689,10 @@ stage 1, so the decoder keeps its two cycles, and a request that takes the empty
 bypass has its extent checked by the stage B recheck alone. The budget is met exactly at the worst
 phase, so any further register on this path must be paid for by another stage.
 
-The admission row assumes a QoS unit that holds no request. The table below gives
+The admission row holds for a read that finds no host request in the unit, where
+the clear queue and the pool-read stage hold at most zero writes of the background
+clear on idle capacity. Such zero writes are held one cycle behind the bypassed read
+at stage B (section 3). The table below gives
 the QoS stages of each path a read can take, from the cycle in which the decoder
 delivers it to the cycle of its stage B.
 
@@ -703,11 +706,10 @@ delivers it to the cycle of its stage B.
    Stage A beside a read that takes the empty bypass       4
    ======================================================  ======
 
-A read that finds any request in the unit takes stage A. While the background
-clear runs, a zero write usually waits in the clear queue for idle capacity, and
-every sample of ``direct_latency`` took stage A for that reason. On that path the
-table sums to 24 cycles at the worst phase. The samples measured 14.5 to 15.4
-cycles from the request to the activate, against 15.2 in the table with stage A,
-and 4.9 to 6.6 cycles from the first beat to the response, against 8.8 in the
-table, so the measured totals stay under the limit. The measured figures of
-``direct_latency`` and ``switched_latency`` are given in the README.
+A read that finds a host request, a raised clear or a demand walk in the unit takes
+stage A, and on that path the table sums to 24 cycles at the worst phase. With the
+bypass taken beside the background clear, the samples of ``direct_latency``
+measured 12.51 to 13.41 cycles from the request to the activate, against 13.2 in the
+table, and 6.01 from the first beat to the response in the worst sample, against
+8.8. The measured figures of ``direct_latency`` and ``switched_latency`` are given
+in the README.

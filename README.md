@@ -151,8 +151,8 @@ on this tree.
 
 | Unit (build) | Cells | Area (um2) | Worst setup slack | Worst path | RTL |
 |---|---|---|---|---|---|
-| host_port (direct) | 51,370 (33 macros) | 10,950 | core +31 ps, host +22 ps | `i_line[514]` through the response bypass to the response crossing's write pointer (core). The host path ran from a crossing slot to `o_req_credit`, which the SDC's slot pattern no longer matched; with the pattern corrected the same netlist gives host +1,276 ps. Hold at the fast corner misses by 2 ps at the crossing macros' data pins (pre-layout, no hold repair) | this tree, SDC before the slot pattern fix |
-| host_port (switched), by module | 325,648 (74 macros) | 48,696 | core -547 ps, host +1,143 ps | the ingress stamp address to the stamp RAMs' write mask, where one gate drives 64 mask pins unbuffered; next -522 ps from `o_rsp_credit_ok` through the host, tag and category picks to the tag table. Largest modules: tags 119,831 cells, response buffer 88,000, each response lane about 41,000 | this tree |
+| host_port (direct) | 51,370 (33 macros) | 10,950 | core +31 ps, host +22 ps | `i_line[514]` through the response bypass to the response crossing's write pointer (core). The host path ran from a crossing slot to `o_req_credit`, which the SDC's slot pattern no longer matched; with the pattern corrected the same netlist gives host +1,276 ps. Hold at the fast corner misses by 2 ps at the crossing macros' data pins (pre-layout, no hold repair) | earlier tree, before the response pick and RAM wrapper changes, SDC before the slot pattern fix |
+| host_port (switched), by module | 331,321 (74 macros) | not recorded | core -286 ps, host +1,152 ps | `u_tags/take_short_r` through the pending view, the lane's tag pick and the category pick to the response buffer arbiter's mask register, and the loop from the credit unit's take count through the line pick back to it (-286 ps). Core input to register +25 ps, register to output +592 ps. Hold misses by 2 ps before layout | this tree |
 | decode (direct) | 45,880 | 4,233 | +275 ps | `i_msg[538]` to the stage-1 extent register | this tree |
 | decode (switched) | 59,760 | 5,439 | +46 ps | `i_msg[562]` to the stage-1 extent register | this tree |
 | extent_mgr (direct), by module | 159,920 | 20,846 | +170 ps | a clear engine register to `o_update[54]`, 22 cells, with the admission report of the zero writes registered (input to output +241 ps from `i_epoch_idle[0]` to `o_update[40]`, input to register +306 ps, register to register +358 ps) | this tree |
@@ -270,20 +270,27 @@ weakness found while building the block. A release needs every one of them close
   temperature flag to 82 and 88 cycles over idle (limit 80), so neither was kept. The
   bank timing misses by 2 ps from its timing settings input to the register of derived
   gaps, after a register on its page settings input took it from -212 ps. The switched host port
-  misses by 547 ps where one gate of the RAM wrapper's fold drives the write mask of
-  the four stamp RAMs (64 pins, unbuffered), and by 522 ps from the response credit
-  check through the host, tag and category picks to the tag table. A registered
-  candidate pick for the responses made the direct host port miss by 163 ps and was
-  taken back. The switched QoS was not synthesized on this
-  tree, QoS meets timing in the direct build by only 9 ps, and the direct host port
-  misses hold by 2 ps at the crossing RAMs' data pins before layout.
-- The idle budget table of the architecture document assumes the empty bypass. The
-  idle latency tests take admission stage A instead, because the background clear
-  keeps a zero write waiting, and on that path the table's terms sum to 24 cycles
-  against the limit of 22. The measured worst stays near 22 because the measured
-  back half (4.9 to 6.6 cycles) is well under the table's 8.8. A request that arrives
-  in the cycle of a bypassed read takes one cycle more to stage B, and the queue-entry
-  bound of section 12.4 was not measured again for that case.
+  misses by 286 ps, after a registered write stage in the RAM wrapper for folded
+  macro RAMs, a tag clear one cycle after its take, a short response's host chosen a
+  cycle ahead and registered credit views took it from -547 ps. The limiting loop
+  runs from the response credit view through the line and tag picks to the take
+  count and the response buffer's arbiter masks. Closing it needs the line candidate
+  picked a cycle ahead, or a two-cycle credit loop with conservative views. A short
+  response is now one cycle later when its host's credit has only just arrived. The
+  direct host port has not been synthesized since these changes. The RAM wrapper's
+  write stage is exercised only by `ram_macros`, whose reads never aim at the word
+  written in the cycle before, and its flops are not reset (they follow the write
+  enable every cycle). The switched QoS was not synthesized on this tree.
+- A read takes the empty bypass beside the background clear, with the clear's zero
+  writes held one cycle behind it at stage B. A bypass costs the running clear the
+  grant of the next cycle and can delay up to two zero writes by a cycle each. Held
+  zero writes are not counted toward the drain epoch, as a grant in the pool-read
+  cycle is not, which was reasoned through and not tested. The queue-entry bound of
+  section 12.4 for a request that arrives in the cycle of a bypassed read is
+  unmeasured: `direct_edge_bypass_entry` and `switched_edge_bypass_entry` (known
+  failures) saw no first read of a pair take the bypass in 48 pairs each, on the
+  RTL before the bypass beside the clear. Beside stage-A reads the worst second read
+  took 15.78 cycles from message to activate, against 15 + 2.
 - The extent manager's drain end of a Release or Reassign takes `i_epoch_idle` to
   `o_update` within one cycle, through 12 cells. It meets timing by 241 ps in
   `make synth`, but the path is not registered.
@@ -333,10 +340,13 @@ weakness found while building the block. A release needs every one of them close
   for up to two dropped lines would pass unseen (a refund of the test's 16 dropped
   reads would not). A grant dropped by a port reset returns no credit, so a token
   given back for it cannot be seen at the ports at all.
-- The stress tests (`direct_stress_flint`, `switched_stress_slate`) leave most extents
-  uncleared after each Add or Reassign, so most reads are answered with zero fill or
-  ACCESS (8 to 46 RDs a subchannel reach the DRAM). They inject no ECC error, and the
-  switched run sends only 89 requests because each host keeps its reset credits.
+- The stress tests (`direct_stress_flint`, `switched_stress_slate`) plant correctable
+  and uncorrectable faults through the DDR5 model, but the patrol scrub reached a
+  planted line in only one event (one uncorrectable line in the direct run), so the
+  scrub write-back of a corrected line is not exercised on these seeds. The token
+  level is not checked in them, because every host runs at the reset token rate, and
+  access errors are kept out of the ECC events, so the first-error capture never
+  meets an access error competing with an ECC report.
 - The tracker's stage-B zero-fill decision is registered from the clear slots as
   they will stand after that cycle, which holds only while the extent manager changes
   a clear slot through a map start, a finish, a stop or a reserve. An assertion
@@ -352,7 +362,9 @@ weakness found while building the block. A release needs every one of them close
   reply register, the background walk's early map read, the QoS turns and more than
   one demand walk per region (protocol models document, section 2.4). The two
   configurations with two extents run without demand clears, which took them past
-  300 s. The model's counterexamples E7 and E8 (rules the RTL keeps) have no directed
-  test. Only the unit test `decode` catches a stale mark set in the wrong cycle.
+  300 s. The model's counterexamples E7 and E8 are run at the top level
+  (`direct_model_e7`, `direct_model_e8`), and the stale mark of an epoch flip in
+  `*_edge_stale_flip`, which sweep the flip across the request stream one core cycle
+  a step, so the exact cycle of a message is inferred from the ports, not seen.
 - eqy was not used for the equivalent mutants. It crashed on these modules, so M18,
   M22 and M25 are proved with Yosys's own equivalence commands instead.
