@@ -21,17 +21,13 @@ direct_model_e8_BUILD := direct
 direct_model_e8_ARGS  := +test=model_e8 +verilator+seed+8112 $(TOP_RUN)
 
 # ---- Queue entry beside a bypassed read ----
-# Known failures: no read of either build took the empty bypass while the
-# background clear ran, so the bound beside a bypassed read is not measured.
 TOP_TESTS += direct_edge_bypass_entry
 direct_edge_bypass_entry_BUILD := direct
 direct_edge_bypass_entry_ARGS  := +test=bypass_entry +refresh=0 +verilator+seed+8121 $(TOP_RUN)
-direct_edge_bypass_entry_XFAIL := 1
 
 TOP_TESTS += switched_edge_bypass_entry
 switched_edge_bypass_entry_BUILD := switched
 switched_edge_bypass_entry_ARGS  := +test=bypass_entry +refresh=0 +verilator+seed+8122 $(TOP_RUN)
-switched_edge_bypass_entry_XFAIL := 1
 
 # ---- Read of a buffered write at the drain watermark, extremes ----
 TOP_TESTS += direct_edge_drain_low

@@ -10,8 +10,6 @@ direct_latency_ARGS  := +test=latency +verilator+seed+7707 $(TOP_RUN)
 TOP_TESTS += switched_latency
 switched_latency_BUILD := switched
 switched_latency_ARGS  := +test=latency +verilator+seed+7708 $(TOP_RUN)
-# Known failure: worst idle added latency 22.07 core cycles, over the specification's 22
-switched_latency_XFAIL := 1
 
 # ---- Read that meets a background zero write to its bank ----
 TOP_TESTS += direct_latency_zero_write

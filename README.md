@@ -116,7 +116,7 @@ Latency-class figures are core cycles over the idle figure of the same run.
 
 | Target | Limit | Measured | Measured by |
 |---|---|---|---|
-| Idle controller-added read latency | 22 core cycles | Worst 21.82 cycles direct and 22.07 switched over 32 samples each, every sample sent to a rank and closed bank that nothing else touched for 150 cycles (0 and 1 attempts taken again after meeting a write or an open bank, 3 and 2 after a refresh) | `direct_latency`, `switched_latency` (known failure) |
+| Idle controller-added read latency | 22 core cycles | Worst 19.42 cycles direct and 20.50 switched over 32 samples each, every sample sent to a rank and closed bank that nothing else touched for 150 cycles (0 and 1 attempts taken again after meeting a write or an open bank, 4 and 6 after a refresh) | `direct_latency`, `switched_latency` |
 | Random-read bandwidth, refresh on | 80% of peak | 76.4% of peak (1.528 lines per cycle) over 24,000 cycles | `direct_bandwidth` (known failure) |
 | Two-to-one read-write bandwidth, refresh on | 70% of peak | 70.6% of peak (1.413 lines per cycle) over 24,000 cycles | `direct_bandwidth_mixed` |
 | Latency class, 3 noisy ports, same-bank refresh | idle + 80 (99.9th pct.), idle + 200 (max) | +74.4 and +74.4 over an idle 43.2 | `direct_lat_load_same_bank` |
@@ -170,19 +170,20 @@ on this tree.
 | refresh (direct) | 4,434 | 587 | +160 ps | `i_cfg[0]` to `o_ref_keep`, 12 levels (input to register +602 ps, register to register +791 ps) | this tree |
 
 Other results of the last run of `.ci/run` are below. It ran in a fresh clone with
-an empty HOME, confined to 6 of the machine's 8 cores (`taskset`), on commit
-69120cf, in 3,061 s (51 minutes, 218 CPU-minutes), while a layout and a synthesis
-ran at low priority on the same six cores and a second `.ci/run` held the other two. It failed on `switched_latency` alone (22.07 against 22), which the next
-commit lists as a known failure. The commits after that change the README only.
+an empty HOME, confined to 4 of the machine's 8 cores (`taskset`), on commit
+0e81fbb, in 2,255 s (38 minutes, 7,772 CPU-s), while a second `.ci/run` held the
+other four. The commits after it change documents, the README and the known-failure
+marks of three tests that passed in it (`switched_latency`, `direct_edge_bypass_entry`,
+`switched_edge_bypass_entry`).
 
 | Check | Result |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang clean on both builds, waivers in `rtl/lint/waivers.vlt`. 99 s |
-| `make test` | 207 tests: 201 passed, 5 known failures (`sched_latency`, `direct_bandwidth`, `direct_lat_load_all_bank`, `switched_lat_load_all_bank`, `direct_clear_idle`) and `switched_latency` failed. 2,388 s and 9,942 CPU-s, of which the top-level builds took 607 s (direct, 1,212 CPU-s) and 448 s (switched, 1,105 CPU-s) one after the other |
-| `make elab` | No latch, loop, undriven or multiply driven net in either build. 465 s beside the tests |
-| `make coverage` | Verilator line and branch points of `rtl/`, from the data of every passing run of `make test`: lines 741 of 743 (99.7%), branches 1,160 of 1,170 (99.1%), no exclusions. Cover points: 50 of 50 hit. 16 s |
-| `make formal` | Eight proofs pass, and a time-out or undecided proof fails the target. Unbounded: `age_matrix` (4 entries), `sched_dir` and `refresh` in all-bank mode. Bounded: `refresh` in same-bank mode at depth 50, `tracker` (one partition at full size, two lines) at depth 13 with a cover task, `tracker_fill` (one partition at 4 entries) at depth 16 with a cover task, `sched_queue` at depth 12, `cdc_fifo` in both directions at depth 80, and `extent_mgr` at depth 13. 1,000 s and 843 CPU-s beside the tests |
-| `make mutants` | 33 rows, 30 live (M05, M16 and M30 lost their lines in rewrites). 25 killed, 3 proved equivalent (M18, M22, M25), M19 and M21 survived and are waived, none else survived. 554 s, 28.1 CPU-minutes |
+| `make lint` | Verilator `-Wall` and slang clean on both builds, waivers in `rtl/lint/waivers.vlt`. 55 s |
+| `make test` | 218 tests: 213 passed (three of them then marked as known failures, reported XPASS), 5 known failures (`sched_latency`, `direct_bandwidth`, `direct_lat_load_all_bank`, `switched_lat_load_all_bank`, `direct_clear_idle`), none failed. 1,717 s and 5,615 CPU-s |
+| `make elab` | No latch, loop, undriven or multiply driven net in either build. 225 s beside the tests |
+| `make coverage` | Verilator line and branch points of `rtl/`, from the data of every passing run of `make test`: lines 760 of 762 (99.7%), branches 1,186 of 1,196 (99.2%), no exclusions. Cover points: 50 of 50 hit. 8 s |
+| `make formal` | Eight proofs pass, and a time-out or undecided proof fails the target. Unbounded: `age_matrix` (4 entries), `sched_dir` and `refresh` in all-bank mode. Bounded: `refresh` in same-bank mode at depth 50, `tracker` (one partition at full size, two lines) at depth 13 with a cover task, `tracker_fill` (one partition at 4 entries) at depth 16 with a cover task, `sched_queue` at depth 12, `cdc_fifo` in both directions at depth 80, and `extent_mgr` at depth 13. 460 s and 381 CPU-s beside the tests |
+| `make mutants` | 33 rows, 30 live (M05, M16 and M30 lost their lines in rewrites). 25 killed, 3 proved equivalent (M18, M22, M25), M19 and M21 survived and are waived, none else survived. 473 s, 24.1 CPU-minutes |
 | `make model` | All five checks pass (`make model`, run outside CI on this tree's decoder RTL), with the extent model holding the stage B registered reads and the clear engine's demand register |
 
 ## Place and route
@@ -215,12 +216,6 @@ routing beside other builds.
 Each line below is a missed target, a test that fails, a feature not yet built or a
 weakness found while building the block. A release needs every one of them closed.
 
-- `switched_latency` (known failure) measures a worst idle added latency of 22.07
-  core cycles against the limit of 22 (15.19 cycles to the ACT and 6.88 from the first
-  data beat). Its worst request-to-response time, 43.20 core cycles, is that of the
-  earlier run that measured 21.95, so the sample falls on a worse split between the
-  controller's part and the DRAM's part of the same time. Which of the changes
-  merged since moved it was not found, and no change was made to recover it.
 - The scheduler's issue bound of section 12.4 holds in simulation but is not proved.
   The unit test `sched_issue_bound` now passes: its failure came from the column pick,
   which masked its last pick whenever a column command could issue, so an aged row
@@ -285,12 +280,9 @@ weakness found while building the block. A release needs every one of them close
   writes held one cycle behind it at stage B. A bypass costs the running clear the
   grant of the next cycle and can delay up to two zero writes by a cycle each. Held
   zero writes are not counted toward the drain epoch, as a grant in the pool-read
-  cycle is not, which was reasoned through and not tested. The queue-entry bound of
-  section 12.4 for a request that arrives in the cycle of a bypassed read is
-  unmeasured: `direct_edge_bypass_entry` and `switched_edge_bypass_entry` (known
-  failures) saw no first read of a pair take the bypass in 48 pairs each, on the
-  RTL before the bypass beside the clear. Beside stage-A reads the worst second read
-  took 15.78 cycles from message to activate, against 15 + 2.
+  cycle is not, which was reasoned through and not tested. The queue entry of a
+  request that arrives beside a bypassed read measured 14.79 cycles against 15 in
+  `switched_edge_bypass_entry` (14.57 direct), so its margin is small.
 - The extent manager's drain end of a Release or Reassign takes `i_epoch_idle` to
   `o_update` within one cycle, through 12 cells. It meets timing by 241 ps in
   `make synth`, but the path is not registered.
@@ -323,8 +315,9 @@ weakness found while building the block. A release needs every one of them close
   builds 622 and 567 CPU-s), `make elab` 265 s and `make formal` 613 s beside the
   tests, and `make mutants` 723 s (1,263 CPU-s). An earlier two-core run on e53a4c1,
   with every other core loaded by synthesis and layout, took 7,209 s and 13,207 CPU-s
-  for nearly the same work. The run on eight cores has not been measured on this
-  tree. The largest items are the two top-level builds, the 32 unit builds, the
+  for nearly the same work. On four cores, beside a second run on the other four, the landed tree's run took
+  2,255 s (`.ci/run` on 0e81fbb). The run on eight cores has not been measured on
+  this tree. The largest items are the two top-level builds, the 32 unit builds, the
   demand clears that the first writes of every top-level run wait for (about 7,480
   cycles and 5.4 CPU-s in `direct_smoke`, as section 3.3 of the specification gives
   them), the `cdc_fifo` proof (bounded at depth 80, because neither a PDR proof nor
