@@ -156,7 +156,7 @@ on this tree.
 | decode (direct) | 45,880 | 4,233 | +275 ps | `i_msg[538]` to the stage-1 extent register | this tree |
 | decode (switched) | 59,760 | 5,439 | +46 ps | `i_msg[562]` to the stage-1 extent register | this tree |
 | extent_mgr (direct), by module | 159,920 | 20,846 | +170 ps | a clear engine register to `o_update[54]`, 22 cells, with the admission report of the zero writes registered (input to output +241 ps from `i_epoch_idle[0]` to `o_update[40]`, input to register +306 ps, register to register +358 ps) | this tree |
-| qos (direct) | 130,458 (48 macros) | 19,946 | +9 ps | register to register, the request unit's rank register through the arbiter to a request-vector register, 31 levels (input to register +18 ps) | this tree |
+| qos (direct) | 131,961 | 20,095 | +39 ps | `i_lane_flush[2]` to a request unit's ask register (register to register +101 ps, register to output +429 ps, input to output +357 ps), with the bypass beside the background clear | this tree |
 | tracker (direct), by module | 222,231 | 25,493 | +135 ps | `i_dp_line_valid[0]` to `o_line[1000]`, 15 levels (input to register +215 ps, register to register +621 ps) | this tree |
 | tracker (switched), by module | 212,710 | 24,447 | +167 ps | `i_dp_line_valid[2]` to `o_line[1000]`, 13 levels (input to register +207 ps, register to register +658 ps) | this tree |
 | sched (direct) | 144,586 | 16,074 | -184 ps | `i_ref_req[1]` through the first-stage picks to the write queue's column candidate. `o_row_cmd` misses its 30% output budget by 122 ps; register to register +207 ps | this tree without the watermark compare's widening, which is the same logic at full size |
