@@ -34,6 +34,8 @@ active-low reset.
    ``i_host_clk``      500 MHz    Host side of the switched port
    ==================  =========  ==========================================
 
+A host clock may run slower than 500 MHz, never faster.
+
 One core cycle is four DRAM clocks (DDR5-4800 at 1:4) and carries eight data beats
 per subchannel. A host cycle is 1.2 core cycles.
 
@@ -283,6 +285,9 @@ head of its queue to the cycle of its admission.
    None                                            4,096
    ``n``                                           4,096 × (``n`` + 1)
    ==============================================  ===============================
+
+The limits hold with ``RSV_WRITE`` at its reset value of 2, because demanded zero
+writes are admitted under the reservation rule of section 12.1.
 
 4 Ordering and Outcomes
 =======================
@@ -616,7 +621,9 @@ clear slot ends with result BUSY and changes nothing. A Reassign of a Clearing
 extent keeps the extent's clear slot, so it never ends BUSY. It ends OK, and the
 clear restarts from an empty region map for the new owner. Every command end sets the
 ``EXTENT`` interrupt status bit. While a release is draining, every scheduler
-drains its queued writes.
+drains its queued writes. A request has finished once its response has left the
+tracker, so a response waiting at the port for a response credit does not hold up a
+Release.
 
 7 PHY Interface
 ===============
@@ -677,7 +684,8 @@ enables are raised at beats ``2(T + RD_LAT)`` to ``2(T + RD_LAT) + 15``, and the
 read data must arrive with valid on exactly those beats. Beat ``k`` of a burst
 carries line bits ``32k + 31`` to ``32k`` in bits 31:0 and their check bits in
 bits 39:32. ``RD_LAT`` and ``WR_LAT`` are programmed in DRAM clocks (register
-``PHYLAT``). ``WR_LAT`` must be at least 12 and ``RD_LAT`` at least 4.
+``PHYLAT``). ``WR_LAT`` must be at least 12 and ``RD_LAT`` at least 4. With ``WR_LAT``
+above CWL the PHY delays every command by at least ``WR_LAT`` - CWL DRAM clocks.
 
 7.4 DRAM Timing
 ---------------
@@ -701,7 +709,7 @@ clocks.
    tCCD_S, tCCD_L   RD to RD, same rank, different or same bank group
    tCCD_L_WR        WR to WR, same rank, same bank group
    tWTR_S, tWTR_L   End of write data (WR + CWL + 8) to RD, same rank
-   tRTW             RD to WR
+   tRTW             RD to WR, either rank
    tRTRS            Gap between data bursts of different ranks
    tRTP             RD to PRE, same bank
    tWR              End of write data to PRE, same bank
@@ -780,7 +788,8 @@ dropped.
 ----------
 
 The registers are reached over a 32-bit APB slave on the core clock, with 16-bit
-byte addresses. Every access completes with ``o_pready`` in its access phase. An
+byte addresses. Every access completes with ``o_pready`` in its access phase, a
+write in the first cycle of its access phase and a read in the second. An
 access to an address not listed gets PSLVERR, reads zero and changes nothing. Bits
 not listed read zero and ignore writes. Access types are RW (read and write), RO
 (read only, writes ignored), WO (write only, reads zero), W1C (write 1 to clear)
@@ -1013,6 +1022,10 @@ cycle. A message sent in the first host cycle after the host receives its first
 credit is accepted. An APB access in the first core cycle after the core reset ends
 is served normally.
 
+A port whose host clock does not run stays not ready, and the other ports are
+unaffected. ``epm_reset_sync``, provided for the integrator, passes both edges of its
+reset input through ``STAGES`` flops (2 by default) of its clock.
+
 When a core reset and the host-side reset of a port overlap, in either order, the
 port takes the effect of both. Its ``o_port_ready`` stays low until both resets
 have ended and the flush has completed on both sides, no request of the port in
@@ -1052,10 +1065,10 @@ finds no earlier response of its lane still in the crossing, and every response
 ahead of it adds one host cycle. The same holds for a request credit and the
 earlier credits of its lane.
 
-A request credit enters the return FIFO three core cycles after the cycle in which
-admission grants its request from the ingress pool (``g + 3``), or two cycles after
-a read that skips stage A arrives at the pool, when no other credit of its lane
-waits to be returned. Every credit returned ahead of it on the lane adds one core
+A request credit enters the return FIFO two core cycles after its request's stage B
+cycle, which is ``g + 4`` after a grant in cycle ``g``, or three cycles after a read
+that skips stage A arrives at the pool, when no other credit of its lane waits to be
+returned. Every credit returned ahead of it on the lane adds one core
 cycle.
 
 11 Measured Targets
@@ -1085,8 +1098,10 @@ README. Times are taken in picoseconds and converted to core cycles of 1,666.7 p
    ==============================  ==============================================  ============
 
 Peak bandwidth is one line per subchannel every two core cycles, 76.8 GB/s for the
-block. The idle latency for the latency-class targets is the request-to-response
-time of a read to a closed bank on an idle block.
+block. The idle latency for the latency-class targets is the longest
+request-to-response time, over clock phases, of a read to a closed bank on a block
+with no other request, refresh or zero write in flight. Bandwidth is measured with
+``CLEAR_RATE.MIN_RATE`` at 0, each request's line drawn at random over every bank.
 
 12 Admission and Quality of Service
 ===================================
@@ -1114,7 +1129,8 @@ first to last, and requests of one rank share the subchannel round robin.
    ====  ===================================================================
 
 Each host has a token bucket that holds tokens in units of 1/256 line. It gains
-``RATE`` tokens every core cycle up to ``DEPTH`` lines, and each bandwidth-class
+``RATE`` tokens every core cycle up to ``DEPTH`` lines. A ``COMMIT`` that lowers
+``DEPTH`` below the level cuts the level to ``DEPTH``. Each bandwidth-class
 request of an in-profile host spends one line when admission grants it. A request
 that a port reset or the stage B recheck drops after its grant keeps that line
 spent. A host is in
