@@ -143,7 +143,9 @@ flight for an earlier request of that host.
 -------------------
 
 Request credits are kept per host and class. A host may send a message of class
-``c`` only while it holds a credit for ``c``, and each message spends one. After
+``c`` only while it holds a credit for ``c``, and each message spends one. A credit
+is held from the host cycle after the one in which ``o_req_credit_valid`` presents
+it, so a credit presented in the cycle of a message does not count for it. After
 ``o_port_ready`` rises the port advertises ``CREDITS_LAT`` latency-class and
 ``CREDITS_BW`` bandwidth-class credits for every host of the port (register
 ``QOS_CREDIT``), by credit returns at up to one per host cycle per lane. Credit
