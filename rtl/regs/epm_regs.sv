@@ -68,6 +68,7 @@ module epm_regs
   localparam int HIST_W = 32;
   localparam int IRQ_USED = IRQ_W;
   localparam int IRQ_FWQ_BIT = IRQ_FWQ;
+  localparam int FWQ_DATA_W = MR_ADDR_W + MR_DATA_W + $bits(o_fw_cmd.wait_cycles);
 
   localparam logic [HOST_ID_W:0] HOSTS_RESET = SWITCHED ? 5'd16 : 5'd4;
   localparam logic [8:0] READ_LIMIT_RESET = SWITCHED ? RST_SW_READ_LIMIT : RST_READ_LIMIT;
@@ -171,7 +172,7 @@ module epm_regs
   logic             [            3:0]                 hist_shift_r;
   logic             [   IRQ_USED-1:0]                 int_status_r;
   logic             [   IRQ_USED-1:0]                 int_mask_r;
-  logic             [SUBCHANNELS-1:0][APB_DATA_W-1:0] fwq_data_r;
+  logic             [SUBCHANNELS-1:0][FWQ_DATA_W-1:0] fwq_data_r;
   logic             [SUBCHANNELS-1:0]                 fwq_overflow_r;
   logic             [SUBCHANNELS-1:0]                 fw_idle_r;
 
@@ -410,7 +411,7 @@ module epm_regs
       fw_idle_r <= i_fw_idle;
       if (wr_hit && in_fwq_area) begin
         if (area_fwq_offset == 4'(FWQ_DATA_OFS)) begin
-          fwq_data_r[area_fwq_sc] <= i_pwdata;
+          fwq_data_r[area_fwq_sc] <= i_pwdata[FWQ_DATA_W-1:0];
         end else if (area_fwq_offset == 4'(FWQ_PUSH_OFS)) begin
           if (i_fw_count[area_fwq_sc] >= 5'(FWQ_DEPTH)) begin
             fwq_overflow_r[area_fwq_sc] <= 1'b1;
@@ -552,7 +553,7 @@ module epm_regs
       end
     end else if (in_fwq_area) begin
       if (area_fwq_offset == 4'(FWQ_DATA_OFS)) begin
-        read_data = fwq_data_r[area_fwq_sc];
+        read_data[FWQ_DATA_W-1:0] = fwq_data_r[area_fwq_sc];
       end else if (area_fwq_offset == 4'(FWQ_STATUS_OFS)) begin
         read_data[4:0] = i_fw_count[area_fwq_sc];
         read_data[8]   = i_fw_idle[area_fwq_sc];

@@ -404,6 +404,50 @@ module tb_epm_regs;
     reset_rows.push_back('{addr, value, name});
   endfunction
 
+  // ---- Field masks from the register map ----
+  reset_row_t field_rows[$];
+
+  function automatic void mask(input logic [15:0] addr, input logic [31:0] value,
+                               input string name);
+    field_rows.push_back('{addr, value, name});
+  endfunction
+
+  initial begin
+    mask(16'h0004, 32'h0000_0001, "CTRL");
+    mask(16'h0010, SWITCHED ? 32'h0000_001F : 32'd4, "HOSTS");
+    mask(16'h0100, 32'hFFFF_FFFF, "TIM0");
+    mask(16'h0104, 32'hFFFF_FFFF, "TIM1");
+    mask(16'h0108, 32'hFFFF_FFFF, "TIM2");
+    mask(16'h010C, 32'hFFFF_FFFF, "TIM3");
+    mask(16'h0110, 32'h00FF_FFFF, "TIM4");
+    mask(16'h0114, 32'h0FFF_0FFF, "TIM5");
+    mask(16'h0118, 32'h0000_FFFF, "PHYLAT");
+    mask(16'h011C, 32'h030F_FFFF, "REFCTL");
+    mask(16'h0120, 32'h0000_3F3F, "SCHED0");
+    mask(16'h0124, 32'h0FFF_0FFF, "SCHED1");
+    mask(16'h0128, 32'h0001_FFFF, "PAGE");
+    mask(16'h0300, 32'h0000_1F1F, "QOS_RSV");
+    mask(16'h0304, 32'h0000_FFFF, "CLEAR_RATE");
+    mask(16'h0308, 32'h0000_FFFF, "SCRUB_RATE");
+    mask(16'h0408, 32'h0000_01FF, "EXT_SEL");
+    mask(16'h0500, 32'hFFFF_FF01, "SCRUB_CTRL");
+    mask(16'h0544, 32'h0000_007F, "INT_MASK");
+    mask(16'h0700, 32'h0000_000F, "HIST_CTRL");
+    for (int sc = 0; sc < SUBCHANNELS; sc++) begin
+      mask(16'h0600 + 16'(16 * sc), 32'h0FFF_FFFF, $sformatf("FWQ_DATA %0d", sc));
+    end
+    for (int host = 0; host < HOSTS_USED; host += HOSTS_USED - 1) begin
+      automatic logic [15:0] range = 16'h1038 + 16'(16'h40 * host);
+      automatic logic [15:0] qos = 16'h2000 + 16'(16'h20 * host);
+      mask(range, 32'h800F_FFFF, $sformatf("RANGE_BASE %0d 7", host));
+      mask(range + 16'h4, 32'h01FF_03FF, $sformatf("RANGE_MAP %0d 7", host));
+      mask(qos, 32'h0000_0003, $sformatf("QOS_CTRL %0d", host));
+      mask(qos + 16'h4, 32'hFFFF_FFFF, $sformatf("QOS_TOKEN %0d", host));
+      mask(qos + 16'h8, 32'h0000_01FF, $sformatf("QOS_LIMIT %0d", host));
+      mask(qos + 16'hC, 32'h0000_3F3F, $sformatf("QOS_CREDIT %0d", host));
+    end
+  end
+
   initial begin
     logic [31:0] data;
     logic [31:0] expected;
@@ -642,6 +686,20 @@ module tb_epm_regs;
     hist_clear_under_stream(1'b0);
     hist_clear_under_stream(1'b1);
     hist_reads_under_stream();
+
+    // ---- Bits not in the map ----
+    // Every writable register takes all ones and must read back only the
+    // fields of its table
+    foreach (field_rows[i]) begin
+      wr(field_rows[i].addr, 32'hFFFF_FFFF);
+      expect_rd(field_rows[i].addr, field_rows[i].value, {"all ones in ", field_rows[i].name});
+    end
+    for (int sc = 0; sc < SUBCHANNELS; sc++) begin
+      wr(16'h0600 + 16'(16 * sc), 32'hF000_0000);
+      expect_rd(16'h0600 + 16'(16 * sc), 32'h0, $sformatf("bits 31:28 of FWQ_DATA %0d", sc));
+    end
+    wr(16'h0540, 32'hFFFF_FFFF);
+    expect_rd(16'h0540, 32'h0, "INT_STATUS after all ones");
 
     // ---- Temperature ----
     temp_in <= 2'b10;
