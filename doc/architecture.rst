@@ -260,30 +260,36 @@ sent it.
 3.1 Host Port Credits
 ---------------------
 
-The core side of each port keeps two counters per host and class for request
-credits and one counter per host for response credits. The request counters are
-the credits in use, which stand for messages popped from the request crossing and
-not yet freed, and the credits to return, which wait for a slot in the credit
-return crossing. The sum of the two never exceeds the class's allocation, because
-the remainder is held by the host or sits in a crossing.
+The host side of each port counts per host and class the request credits that the
+host holds, which are the credits shown on ``o_req_credit_valid`` less the messages
+taken with a credit. The core side keeps per host and class the credits to return,
+which wait for a slot in the credit return crossing, and per host the response
+credits.
 
-Every counter registers the uses and returns of a cycle per host and class, and
+A message taken in host cycle ``n`` is checked in cycle ``n + 1`` against the
+credits shown before cycle ``n``. A credit shown in the message's own cycle had
+not reached the host when it sent, so it does not count for that message, and the
+credits shown are added to the count one cycle late to match. A message that finds
+its host and class holding no credit is an overrun. It still crosses, marked as an
+overrun, and the core side drops it before the decoder and raises ``PROTOCOL``. It
+marks no tag and brings no credit back. The count is held at zero while
+``o_port_ready`` is low and restarts with the next advertisement. The check and the
+count read only host-side registers.
+
+Every core-side counter registers the events of a cycle per host and class, and
 adds them to the count in the next cycle. The current value of a counter is the
-count plus its registered events. The check of a popped message compares that
-value with the allocation. The views used by the credit return are registered,
-and each is chosen by the number of returns of the cycle from compares prepared
-for zero, one and two, so no late pick reaches an adder. The response views keep
-all three compares in registers, and the registered number of responses taken in
-the cycle selects one of them in the next cycle, so the response pick ends at
-that count.
+count plus its registered events. The views used by the credit return are
+registered, and each is chosen by the number of returns of the cycle from compares
+prepared for zero, one and two, so no late pick reaches an adder. The response
+views keep all three compares in registers, and the registered number of responses
+taken in the cycle selects one of them in the next cycle, so the response pick ends
+at that count.
 
-A message popped in core cycle ``n`` is counted in use from cycle ``n + 1``. A
-message with no room in its counter is dropped as a protocol error and takes no
-credit. A credit freed by admission in cycle ``n`` is pushed into the return
-crossing from cycle ``n + 2``. A credit freed by an error response taken in cycle
-``n`` is counted in cycle ``n + 1`` and pushed from cycle ``n + 3``, to keep the
-response pick out of the counter update. The host sees the credit one host cycle
-after the crossing delivers it.
+A credit freed by admission in cycle ``n`` is pushed into the return crossing from
+cycle ``n + 2``. A credit freed by an error response taken in cycle ``n`` is
+counted in cycle ``n + 1`` and pushed from cycle ``n + 3``, to keep the response
+pick out of the counter update. The host sees the credit one host cycle after the
+crossing delivers it.
 
 A response credit granted by the host in the core cycle in which it leaves the
 grant crossing can be used by the response pick two core cycles later. A response
@@ -294,8 +300,8 @@ as primary lane every core cycle, and the view of each lane is registered with t
 role it has in the next cycle. The primary lane may use a counter that holds one
 credit, and the other lane only one that holds two or more. A host with exactly one
 response credit is therefore served on one lane only in a cycle, and a single
-credit to return is pushed on one lane only. A request counter checks the two
-lanes in order, so lane 1 sees the use of lane 0 in the same cycle.
+credit to return is pushed on one lane only. The host-side count checks the two
+lanes in order, so lane 1 sees the credit spent by lane 0 in the same cycle.
 
 The following table gives what the port flush clears. The flush starts when any
 crossing of the port is not ready, as after a reset of either side, or when
@@ -306,7 +312,7 @@ crossing of the port is not ready, as after a reset of either side, or when
    =========================  ==========================================================
    State                      At the flush
    =========================  ==========================================================
-   Credits in use             cleared
+   Credits held by the host   cleared while ``o_port_ready`` is low
    Credits to return          cleared, and set to the allocation in the flush's last
                               cycle, when the allocation registers are read
    Response credits           cleared
@@ -316,10 +322,13 @@ crossing of the port is not ready, as after a reset of either side, or when
    =========================  ==========================================================
 
 In the switched build hosts at or past ``HOSTS`` get no credits to return at the
-open. The credit counters assert that credits in use and to return never exceed
-the allocation, that no more credits are returned in a cycle than are waiting,
-that the lane views and the responses taken in a cycle never exceed a host's
-response credits, and that no counter wraps.
+open. The credit unit keeps the credits in use, which stand for messages popped
+with a credit and not yet freed, for its assertions alone. It asserts that the
+credits in use, to return and held by the host never exceed the allocation
+together, that the host never holds more than its allocation, that no more
+credits are returned in a cycle than are waiting, that the lane views and the
+responses taken in a cycle never exceed a host's response credits, and that no
+counter wraps.
 
 3.2 Host Port Responses
 -----------------------

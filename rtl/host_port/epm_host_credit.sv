@@ -25,11 +25,10 @@ module epm_host_credit
     input logic [MAX_HOSTS-1:0][CREDIT_W-1:0] i_credits_lat,
     input logic [MAX_HOSTS-1:0][CREDIT_W-1:0] i_credits_bw,
 
-    // Overflow check of popped messages
-    input  logic [LANES-1:0]             i_check_valid,
-    input  logic [LANES-1:0][HOST_W-1:0] i_check_host,
-    input  logic [LANES-1:0]             i_check_lat,
-    output logic [LANES-1:0]             o_check_room,
+    // Messages popped with a credit, for the conservation checks
+    input logic [LANES-1:0]             i_use_valid,
+    input logic [LANES-1:0][HOST_W-1:0] i_use_host,
+    input logic [LANES-1:0]             i_use_lat,
 
     // Credits coming back
     input epm_credit_evt_t [      1:0]             i_credit_evt,
@@ -47,7 +46,18 @@ module epm_host_credit
     input  logic [LANES-1:0][HOST_W-1:0] i_rsp_credit_host,
     input  logic [LANES-1:0]             i_rsp_take_valid,
     input  logic [LANES-1:0][HOST_W-1:0] i_rsp_take_host,
-    output logic [LANES-1:0][ HOSTS-1:0] o_rsp_credit_ok
+    output logic [LANES-1:0][ HOSTS-1:0] o_rsp_credit_ok,
+
+    // ---- Host clock domain ----
+    input  logic                    i_host_clk,
+    input  logic                    i_host_rst_n,
+    input  logic                    i_host_ready,
+    input  logic        [LANES-1:0] i_shown_valid,
+    input  epm_credit_t [LANES-1:0] i_shown,
+    input  logic        [LANES-1:0] i_msg_valid,
+    input  epm_host_t   [LANES-1:0] i_msg_host,
+    input  logic        [LANES-1:0] i_msg_lat,
+    output logic        [LANES-1:0] o_msg_overrun
 );
 
   localparam int COUNT_W = CREDIT_W + 1;
@@ -115,8 +125,7 @@ module epm_host_credit
     end
   end
 
-  // ---- Limits and advertisement ----
-  logic [KEYS-1:0][CREDIT_W-1:0] limit_r;
+  // ---- Advertisement ----
   logic [KEYS-1:0][CREDIT_W-1:0] limit_nxt;
   logic [KEYS-1:0][ COUNT_W-1:0] advertise;
 
@@ -133,88 +142,8 @@ module epm_host_credit
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      limit_r <= '0;
-    end else if (i_open_start) begin
-      limit_r <= limit_nxt;
-    end
-  end
-
-  // ---- Counter updates ----
-  // Every counter takes the uses and returns of a cycle into a register per
-  // host and class and adds them in the next cycle, so no late pick or check
-  // reaches an adder. The sum of a counter and its registered events is its
-  // current value, and the views that the picks read are chosen from compares
-  // of that sum prepared for each number of late events. Events that arrive
-  // in the current cycle are counted a cycle later, which only delays a credit.
-  localparam int USED_W = 2;
-  localparam int FREED_W = 3;
-
-  logic [LANES-1:0][  KEY_W-1:0] check_key;
-  logic [ KEYS-1:0][COUNT_W-1:0] in_use_r;
-  logic [ KEYS-1:0][COUNT_W-1:0] in_use_now;
-  logic [ KEYS-1:0][ USED_W-1:0] used;
-  logic [ KEYS-1:0][ USED_W-1:0] used_r;
-  logic [ KEYS-1:0][FREED_W-1:0] freed;
-  logic [ KEYS-1:0][FREED_W-1:0] freed_r;
-
-  for (genvar k = 0; k < KEYS; k++) begin : g_in_use_now
-    assign in_use_now[k] = in_use_r[k] + COUNT_W'(used_r[k]) - COUNT_W'(freed_r[k]);
-  end
-
-  // ---- Overflow check ----
-  always_comb begin
-    check_key    = '0;
-    o_check_room = '0;
-    for (int l = 0; l < LANES; l++) begin
-      logic [COUNT_W-1:0] count;
-
-      check_key[l] = key_of(i_check_host[l], i_check_lat[l]);
-      count = in_use_now[check_key[l]];
-      for (int j = 0; j < l; j++) begin
-        if (i_check_valid[j] && o_check_room[j] && (check_key[j] == check_key[l])) begin
-          count = count + 1'b1;
-        end
-      end
-      o_check_room[l] = (count < COUNT_W'(limit_r[check_key[l]]));
-    end
-  end
-
-  // ---- Credits in use ----
-  always_comb begin
-    for (int k = 0; k < KEYS; k++) begin
-      used[k]  = '0;
-      freed[k] = '0;
-      for (int l = 0; l < LANES; l++) begin
-        if (i_check_valid[l] && o_check_room[l] && (check_key[l] == KEY_W'(k))) begin
-          used[k] = used[k] + 1'b1;
-        end
-        if (error_valid_r[l] && (error_key_r[l] == KEY_W'(k))) begin
-          freed[k] = freed[k] + 1'b1;
-        end
-      end
-      for (int e = 0; e < 2; e++) begin
-        if (evt_mine[e] && (evt_key[e] == KEY_W'(k))) begin
-          freed[k] = freed[k] + 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      in_use_r <= '0;
-      used_r   <= '0;
-      freed_r  <= '0;
-    end else begin
-      in_use_r <= in_use_now;
-      used_r   <= used;
-      freed_r  <= freed;
-    end
-  end
-
   // ---- Credits to return ----
+  localparam int FREED_W = 3;
   localparam int SENT_W = 2;
 
   logic [ KEYS-1:0][COUNT_W-1:0] pending_r;
@@ -380,6 +309,75 @@ module epm_host_credit
 
   assign o_rsp_credit_ok = rsp_view;
 
+  // ---- Credits held by the host ----
+  // Credits shown less messages taken with a credit, per host and class. A
+  // message is checked in the cycle after it is taken. A credit shown in the
+  // message's own cycle had not reached the host when it sent, so shown
+  // credits are added a cycle late to match.
+  logic [LANES-1:0][  KEY_W-1:0] msg_key;
+  logic [LANES-1:0]              msg_spent;
+  logic [ KEYS-1:0][COUNT_W-1:0] held_r;
+  logic [ KEYS-1:0][COUNT_W-1:0] held_nxt;
+  logic [LANES-1:0]              shown_r;
+  logic [LANES-1:0][  KEY_W-1:0] shown_key_r;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_msg_key
+    assign msg_key[l] = key_of(host_index(i_msg_host[l]), i_msg_lat[l]);
+  end
+
+  // Lane 1 sees the credit that lane 0 spends in the same cycle
+  always_comb begin
+    o_msg_overrun = '0;
+    msg_spent     = '0;
+    for (int l = 0; l < LANES; l++) begin
+      logic [COUNT_W-1:0] ahead;
+
+      ahead = '0;
+      for (int j = 0; j < l; j++) begin
+        if (msg_spent[j] && (msg_key[j] == msg_key[l])) begin
+          ahead = ahead + 1'b1;
+        end
+      end
+      o_msg_overrun[l] = i_msg_valid[l] && (held_r[msg_key[l]] <= ahead);
+      msg_spent[l]     = i_msg_valid[l] && !o_msg_overrun[l];
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < KEYS; k++) begin
+      logic [1:0] shown_count;
+      logic [1:0] spent_count;
+
+      shown_count = '0;
+      spent_count = '0;
+      for (int l = 0; l < LANES; l++) begin
+        if (shown_r[l] && (shown_key_r[l] == KEY_W'(k))) begin
+          shown_count = shown_count + 1'b1;
+        end
+        if (msg_spent[l] && (msg_key[l] == KEY_W'(k))) begin
+          spent_count = spent_count + 1'b1;
+        end
+      end
+      held_nxt[k] = held_r[k] + COUNT_W'(shown_count) - COUNT_W'(spent_count);
+    end
+  end
+
+  always_ff @(posedge i_host_clk) begin
+    if (!i_host_rst_n || !i_host_ready) begin
+      held_r  <= '0;
+      shown_r <= '0;
+    end else begin
+      held_r  <= held_nxt;
+      shown_r <= i_shown_valid;
+    end
+  end
+
+  always_ff @(posedge i_host_clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      shown_key_r[l] <= key_of(host_index(i_shown[l].host), i_shown[l].cls == CLASS_LAT);
+    end
+  end
+
   // ---- Inputs not used by every build ----
   logic unused_inputs;
 
@@ -387,6 +385,69 @@ module epm_host_credit
 
   // ---- Assertions ----
 `ifndef SYNTHESIS
+  // ---- Allocation and credits in use ----
+  // The allocation read at the open and the credits of popped messages that
+  // have not been freed are kept for the checks alone. Uses and frees are
+  // registered for a cycle, as the credits to return are.
+  localparam int USED_W = 2;
+
+  logic [ KEYS-1:0][CREDIT_W-1:0] limit_r;
+  logic [LANES-1:0][   KEY_W-1:0] use_key;
+  logic [ KEYS-1:0][ COUNT_W-1:0] in_use_r;
+  logic [ KEYS-1:0][ COUNT_W-1:0] in_use_now;
+  logic [ KEYS-1:0][  USED_W-1:0] used;
+  logic [ KEYS-1:0][  USED_W-1:0] used_r;
+  logic [ KEYS-1:0][ FREED_W-1:0] freed;
+  logic [ KEYS-1:0][ FREED_W-1:0] freed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      limit_r <= '0;
+    end else if (i_open_start) begin
+      limit_r <= limit_nxt;
+    end
+  end
+
+  for (genvar l = 0; l < LANES; l++) begin : g_use_key
+    assign use_key[l] = key_of(i_use_host[l], i_use_lat[l]);
+  end
+
+  for (genvar k = 0; k < KEYS; k++) begin : g_in_use_now
+    assign in_use_now[k] = in_use_r[k] + COUNT_W'(used_r[k]) - COUNT_W'(freed_r[k]);
+  end
+
+  always_comb begin
+    for (int k = 0; k < KEYS; k++) begin
+      used[k]  = '0;
+      freed[k] = '0;
+      for (int l = 0; l < LANES; l++) begin
+        if (i_use_valid[l] && (use_key[l] == KEY_W'(k))) begin
+          used[k] = used[k] + 1'b1;
+        end
+        if (error_valid_r[l] && (error_key_r[l] == KEY_W'(k))) begin
+          freed[k] = freed[k] + 1'b1;
+        end
+      end
+      for (int e = 0; e < 2; e++) begin
+        if (evt_mine[e] && (evt_key[e] == KEY_W'(k))) begin
+          freed[k] = freed[k] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      in_use_r <= '0;
+      used_r   <= '0;
+      freed_r  <= '0;
+    end else begin
+      in_use_r <= in_use_now;
+      used_r   <= used;
+      freed_r  <= freed;
+    end
+  end
+
   for (genvar k = 0; k < KEYS; k++) begin : g_key_checks
     a_in_use_limit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
@@ -416,8 +477,13 @@ module epm_host_credit
 
   // ---- Credit conservation ----
   // A request credit is in use, waiting to be returned, held by the host or
-  // in a crossing, so the two counts seen here never exceed the allocation.
-  // A wrap of either count also lands far above the allocation.
+  // in a crossing, so the three counts seen here never exceed the allocation.
+  // A credit leaves each count before it enters the next, so the host count
+  // can be read on the core clock. A wrap of any count also lands far above
+  // the allocation. A message admitted without a credit sends back a credit
+  // that the host did not spend, and the host count then exceeds the
+  // allocation. Both checks wait out a flush, since the allocation is read
+  // again at its end and the host count clears only once o_port_ready falls.
   logic [ KEYS-1:0][LANES-1:0] sva_returned;
   logic [HOSTS-1:0][LANES-1:0] sva_rsp_view;
 
@@ -428,8 +494,14 @@ module epm_host_credit
 
     a_credit_conservation :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      ({1'b0, in_use_now[k]} + {1'b0, pending_now[k]}) <= (COUNT_W + 1)'(limit_r[k]))
-    else $error("epm_host_credit: credits in use and to return exceed the allocation");
+      ({2'b0, in_use_now[k]} + {2'b0, pending_now[k]} + {2'b0, held_r[k]}) <=
+        (COUNT_W + 2)'(limit_r[k]))
+    else $error("epm_host_credit: credits in use, to return and held exceed the allocation");
+
+    a_held_within_allocation :
+    assert property (@(posedge i_host_clk) disable iff (!i_host_rst_n || !i_host_ready || i_flush)
+      held_r[k] <= COUNT_W'(limit_r[k]))
+    else $error("epm_host_credit: host holds more credits than its allocation");
 
     a_return_within_pending :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) $countones(

@@ -21,13 +21,13 @@ module epm_host_ingress
     // Request crossing, read side
     input  logic         [LANES-1:0] i_req_empty,
     input  epm_req_msg_t [LANES-1:0] i_req_msg,
+    input  logic         [LANES-1:0] i_req_overrun,
     output logic         [LANES-1:0] o_req_pop,
 
-    // Credit check
-    output logic [LANES-1:0]             o_check_valid,
-    output logic [LANES-1:0][HOST_W-1:0] o_check_host,
-    output logic [LANES-1:0]             o_check_lat,
-    input  logic [LANES-1:0]             i_check_room,
+    // Messages popped with a credit
+    output logic [LANES-1:0]             o_use_valid,
+    output logic [LANES-1:0][HOST_W-1:0] o_use_host,
+    output logic [LANES-1:0]             o_use_lat,
 
     // Tag table
     input  logic     [HOSTS-1:0][  TAGS-1:0] i_inflight,
@@ -82,9 +82,10 @@ module epm_host_ingress
 
   assign o_now = now_r;
 
-  // ---- Pop and credit check ----
-  // Every message is popped as soon as it crosses. A message beyond the
-  // host's credits is dropped here, before the decoder sees it.
+  // ---- Pop and overrun drop ----
+  // Every message is popped as soon as it crosses. A message that the host
+  // side found beyond the host's credits is dropped here, before the decoder
+  // sees it.
   logic         [LANES-1:0] pass;
   logic         [LANES-1:0] overflow;
   logic         [LANES-1:0] dec_valid_r;
@@ -92,12 +93,12 @@ module epm_host_ingress
   epm_req_msg_t [LANES-1:0] dec_msg_nxt;
 
   for (genvar l = 0; l < LANES; l++) begin : g_pop
-    assign o_req_pop[l]     = !i_req_empty[l];
-    assign o_check_valid[l] = !i_req_empty[l] && !i_flush;
-    assign o_check_host[l]  = host_index(i_req_msg[l].host);
-    assign o_check_lat[l]   = (i_req_msg[l].cls == CLASS_LAT);
-    assign pass[l]          = o_check_valid[l] && i_check_room[l];
-    assign overflow[l]      = o_check_valid[l] && !i_check_room[l];
+    assign o_req_pop[l]   = !i_req_empty[l];
+    assign pass[l]        = !i_req_empty[l] && !i_flush && !i_req_overrun[l];
+    assign overflow[l]    = !i_req_empty[l] && !i_flush && i_req_overrun[l];
+    assign o_use_valid[l] = pass[l];
+    assign o_use_host[l]  = host_index(i_req_msg[l].host);
+    assign o_use_lat[l]   = (i_req_msg[l].cls == CLASS_LAT);
 
     always_comb begin
       dec_msg_nxt[l] = i_req_msg[l];

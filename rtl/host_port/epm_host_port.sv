@@ -64,6 +64,7 @@ module epm_host_port
   localparam int CREDIT_W = $bits(i_qos_host[0].credits_lat);
   localparam int XING_DEPTH_LOG2 = 3;
   localparam int REQ_W = $bits(epm_req_msg_t);
+  localparam int REQ_XING_W = REQ_W + 1;
   localparam int RSP_W = $bits(epm_rsp_msg_t);
   localparam int RETURN_W = $bits(epm_credit_t);
   localparam int FLUSH_HOLD = 4;
@@ -78,52 +79,58 @@ module epm_host_port
   end
 
   // ---- Crossing signals ----
-  logic         [LANES-1:0] req_push;
-  logic         [LANES-1:0] req_full;
-  logic         [LANES-1:0] req_wr_ready;
-  logic         [LANES-1:0] req_pop;
-  epm_req_msg_t [LANES-1:0] req_head;
-  logic         [LANES-1:0] req_empty;
-  logic         [LANES-1:0] req_rd_ready;
+  logic         [LANES-1:0]                 req_push;
+  logic         [LANES-1:0][REQ_XING_W-1:0] req_word;
+  logic         [LANES-1:0]                 req_full;
+  logic         [LANES-1:0]                 req_wr_ready;
+  logic         [LANES-1:0]                 req_pop;
+  logic         [LANES-1:0][REQ_XING_W-1:0] req_head_word;
+  epm_req_msg_t [LANES-1:0]                 req_head;
+  logic         [LANES-1:0]                 req_head_overrun;
+  logic         [LANES-1:0]                 req_empty;
+  logic         [LANES-1:0]                 req_rd_ready;
 
-  logic         [LANES-1:0] return_push;
-  epm_credit_t  [LANES-1:0] return_data;
-  logic         [LANES-1:0] return_full;
-  logic         [LANES-1:0] return_wr_ready;
-  logic         [LANES-1:0] return_pop;
-  epm_credit_t  [LANES-1:0] return_head;
-  logic         [LANES-1:0] return_empty;
-  logic         [LANES-1:0] return_rd_ready;
+  logic         [LANES-1:0]                 return_push;
+  epm_credit_t  [LANES-1:0]                 return_data;
+  logic         [LANES-1:0]                 return_full;
+  logic         [LANES-1:0]                 return_wr_ready;
+  logic         [LANES-1:0]                 return_pop;
+  epm_credit_t  [LANES-1:0]                 return_head;
+  logic         [LANES-1:0]                 return_empty;
+  logic         [LANES-1:0]                 return_rd_ready;
 
-  logic         [LANES-1:0] rsp_push;
-  epm_rsp_msg_t [LANES-1:0] rsp_data;
-  logic         [LANES-1:0] rsp_full;
-  logic         [LANES-1:0] rsp_wr_ready;
-  logic         [LANES-1:0] rsp_pop;
-  epm_rsp_msg_t [LANES-1:0] rsp_head;
-  logic         [LANES-1:0] rsp_empty;
-  logic         [LANES-1:0] rsp_rd_ready;
+  logic         [LANES-1:0]                 rsp_push;
+  epm_rsp_msg_t [LANES-1:0]                 rsp_data;
+  logic         [LANES-1:0]                 rsp_full;
+  logic         [LANES-1:0]                 rsp_wr_ready;
+  logic         [LANES-1:0]                 rsp_pop;
+  epm_rsp_msg_t [LANES-1:0]                 rsp_head;
+  logic         [LANES-1:0]                 rsp_empty;
+  logic         [LANES-1:0]                 rsp_rd_ready;
 
-  logic         [LANES-1:0] grant_push;
-  logic         [LANES-1:0] grant_full;
-  logic         [LANES-1:0] grant_wr_ready;
-  logic         [LANES-1:0] grant_pop;
-  epm_host_t    [LANES-1:0] grant_head;
-  logic         [LANES-1:0] grant_empty;
-  logic         [LANES-1:0] grant_rd_ready;
+  logic         [LANES-1:0]                 grant_push;
+  logic         [LANES-1:0]                 grant_full;
+  logic         [LANES-1:0]                 grant_wr_ready;
+  logic         [LANES-1:0]                 grant_pop;
+  epm_host_t    [LANES-1:0]                 grant_head;
+  logic         [LANES-1:0]                 grant_empty;
+  logic         [LANES-1:0]                 grant_rd_ready;
 
   // ---- Host side ----
-  logic                     open_sync;
-  logic                     host_open;
-  logic                     port_ready_r;
-  logic         [LANES-1:0] req_valid_r;
-  epm_req_msg_t [LANES-1:0] req_msg_r;
-  logic         [LANES-1:0] grant_valid_r;
-  epm_host_t    [LANES-1:0] grant_host_r;
-  logic         [LANES-1:0] credit_valid_r;
-  epm_credit_t  [LANES-1:0] credit_r;
-  logic         [LANES-1:0] rsp_valid_r;
-  epm_rsp_msg_t [LANES-1:0] rsp_msg_r;
+  logic                                     open_sync;
+  logic                                     host_open;
+  logic                                     port_ready_r;
+  logic         [LANES-1:0]                 req_valid_r;
+  epm_req_msg_t [LANES-1:0]                 req_msg_r;
+  epm_host_t    [LANES-1:0]                 req_host;
+  logic         [LANES-1:0]                 req_lat;
+  logic         [LANES-1:0]                 req_overrun;
+  logic         [LANES-1:0]                 grant_valid_r;
+  epm_host_t    [LANES-1:0]                 grant_host_r;
+  logic         [LANES-1:0]                 credit_valid_r;
+  epm_credit_t  [LANES-1:0]                 credit_r;
+  logic         [LANES-1:0]                 rsp_valid_r;
+  epm_rsp_msg_t [LANES-1:0]                 rsp_msg_r;
 
   // The port is usable once the core side has opened and every crossing has
   // finished its flush on this side. Transfers sent while o_port_ready is low
@@ -164,7 +171,12 @@ module epm_host_port
     end
   end
 
+  // A message beyond the host's credits still crosses, marked as an overrun,
+  // so that the core raises the protocol error and drops it.
   for (genvar l = 0; l < LANES; l++) begin : g_host_lane
+    assign req_host[l]   = req_msg_r[l].host;
+    assign req_lat[l]    = (req_msg_r[l].cls == CLASS_LAT);
+    assign req_word[l]   = {req_overrun[l], req_msg_r[l]};
     assign req_push[l]   = req_valid_r[l] && host_open;
     assign grant_push[l] = grant_valid_r[l] && host_open;
     assign return_pop[l] = host_open && !return_empty[l];
@@ -198,22 +210,25 @@ module epm_host_port
 
   for (genvar l = 0; l < LANES; l++) begin : g_xing
     epm_cdc_fifo #(
-        .WIDTH     (REQ_W),
+        .WIDTH     (REQ_XING_W),
         .DEPTH_LOG2(XING_DEPTH_LOG2)
     ) u_req_xing (
         .i_wr_clk  (i_host_clk),
         .i_wr_rst_n(i_host_rst_n),
         .i_wr_push (req_push[l]),
-        .i_wr_data (req_msg_r[l]),
+        .i_wr_data (req_word[l]),
         .o_wr_full (req_full[l]),
         .o_wr_ready(req_wr_ready[l]),
         .i_rd_clk  (i_clk),
         .i_rd_rst_n(xing_rst_n),
         .i_rd_pop  (req_pop[l]),
-        .o_rd_data (req_head[l]),
+        .o_rd_data (req_head_word[l]),
         .o_rd_empty(req_empty[l]),
         .o_rd_ready(req_rd_ready[l])
     );
+
+    assign req_head[l]         = req_head_word[l][REQ_W-1:0];
+    assign req_head_overrun[l] = req_head_word[l][REQ_W];
 
     epm_cdc_fifo #(
         .WIDTH     (HOST_ID_W),
@@ -339,10 +354,9 @@ module epm_host_port
   );
 
   // ---- Core-side signals ----
-  logic      [    LANES-1:0]                         check_valid;
-  logic      [    LANES-1:0][  HOST_W-1:0]           check_host;
-  logic      [    LANES-1:0]                         check_lat;
-  logic      [    LANES-1:0]                         check_room;
+  logic      [    LANES-1:0]                         use_valid;
+  logic      [    LANES-1:0][  HOST_W-1:0]           use_host;
+  logic      [    LANES-1:0]                         use_lat;
   logic      [    LANES-1:0]                         mark_valid;
   logic      [    LANES-1:0][  HOST_W-1:0]           mark_host;
   epm_tag_t  [    LANES-1:0]                         mark_tag;
@@ -418,11 +432,11 @@ module epm_host_port
       .i_lat_enable   (lat_enable),
       .i_req_empty    (req_empty),
       .i_req_msg      (req_head),
+      .i_req_overrun  (req_head_overrun),
       .o_req_pop      (req_pop),
-      .o_check_valid  (check_valid),
-      .o_check_host   (check_host),
-      .o_check_lat    (check_lat),
-      .i_check_room   (check_room),
+      .o_use_valid    (use_valid),
+      .o_use_host     (use_host),
+      .o_use_lat      (use_lat),
       .i_inflight     (inflight),
       .o_mark_valid   (mark_valid),
       .o_mark_host    (mark_host),
@@ -465,10 +479,9 @@ module epm_host_port
       .i_host_count      (i_host_count),
       .i_credits_lat     (credits_lat),
       .i_credits_bw      (credits_bw),
-      .i_check_valid     (check_valid),
-      .i_check_host      (check_host),
-      .i_check_lat       (check_lat),
-      .o_check_room      (check_room),
+      .i_use_valid       (use_valid),
+      .i_use_host        (use_host),
+      .i_use_lat         (use_lat),
       .i_credit_evt      (i_credit_evt),
       .i_error_valid     (error_return),
       .i_error_host      (error_host),
@@ -480,7 +493,16 @@ module epm_host_port
       .i_rsp_credit_host (rsp_grant_host),
       .i_rsp_take_valid  (rsp_take_valid),
       .i_rsp_take_host   (rsp_take_host),
-      .o_rsp_credit_ok   (rsp_credit_ok)
+      .o_rsp_credit_ok   (rsp_credit_ok),
+      .i_host_clk        (i_host_clk),
+      .i_host_rst_n      (i_host_rst_n),
+      .i_host_ready      (port_ready_r),
+      .i_shown_valid     (credit_valid_r),
+      .i_shown           (credit_r),
+      .i_msg_valid       (req_valid_r),
+      .i_msg_host        (req_host),
+      .i_msg_lat         (req_lat),
+      .o_msg_overrun     (req_overrun)
   );
 
   // ---- Tag table ----

@@ -190,8 +190,12 @@ module tb_epm_host_port
     end
   end
 
+  // The port opens first with every host counted, so that the hosts past
+  // HOST_COUNT hold credits once the count is lowered
+  int count_now = SWITCHED ? MAX_HOSTS : HOST_COUNT;
+
   always_comb begin
-    host_count = (HOST_ID_W + 1)'(HOST_COUNT);
+    host_count = (HOST_ID_W + 1)'(count_now);
     for (int h = 0; h < MAX_HOSTS; h++) begin
       qos_host[h]             = '0;
       qos_host[h].lat_enable  = cfg_lat_enable[h];
@@ -230,7 +234,6 @@ module tb_epm_host_port
   // ---- Host state ----
   int           held                             [HOSTS] [   2];
   int           advertised                       [HOSTS] [   2];
-  int           returned_extra                   [HOSTS] [   2];
   int           granted_out                      [HOSTS];
   int           rsp_slots                        [HOSTS];
   longint       withhold_until                   [HOSTS];
@@ -257,8 +260,8 @@ module tb_epm_host_port
   int           idle_read_uid = 0;
   bit           rotation_on = 1'b0;
   int           rotation_host = 0;
-  int           rotation_in                      [   $];
-  int           rotation_out                     [   $];
+  int           rotation_in                      [    $];
+  int           rotation_out                     [    $];
 
   // ---- Results ----
   int           sent_count = 0;
@@ -274,6 +277,7 @@ module tb_epm_host_port
   int           case_tag = 0;
   int           case_pair = 0;
   int           overflow_sent = 0;
+  int           overrun_checks = 0;
   int           protocol_seen = 0;
   int           host_resets = 0;
   int           core_resets = 0;
@@ -306,9 +310,8 @@ module tb_epm_host_port
           quarantine[h][t] = 64'h7fff_ffff_ffff;
         end
       end
-      held[h]           = '{0, 0};
-      returned_extra[h] = '{0, 0};
-      granted_out[h]    = 0;
+      held[h]        = '{0, 0};
+      granted_out[h] = 0;
     end
   endtask
 
@@ -388,11 +391,9 @@ module tb_epm_host_port
     queue_message(lane, msg, uid);
     tag_q[h][t].push_back(uid);
     tag_lane[h][t] = lane;
-    if (h < HOST_COUNT) begin
-      held[h][lat_class]--;
-      if (held[h][lat_class] < 0) begin
-        $fatal(1, "tb: host %0d sent class %0d without a credit", h, lat_class);
-      end
+    held[h][lat_class]--;
+    if (held[h][lat_class] < 0) begin
+      $fatal(1, "tb: host %0d sent class %0d without a credit", h, lat_class);
     end
   endtask
 
@@ -429,13 +430,10 @@ module tb_epm_host_port
 
     h = (only_host >= 0) ? only_host : int'(host_rng.below(HOSTS));
 
-    // Host beyond the configured count, allowed only when it has nothing out
+    // Host beyond the configured count, sent rarely and only with a credit
+    // from before the count was lowered
     if (SWITCHED && (h >= HOST_COUNT)) begin
-      bit idle = 1'b1;
-      for (int k = 0; k < TAGS; k++) begin
-        idle &= (tag_q[h][k].size() == 0);
-      end
-      if (!idle || !host_rng.chance(5)) begin
+      if ((held[h][0] == 0) || !host_rng.chance(5)) begin
         return;
       end
       t = pick_tag(h);
@@ -619,10 +617,6 @@ module tb_epm_host_port
       order_checks++;
     end
 
-    if (SWITCHED && (h >= HOST_COUNT)) begin
-      returned_extra[h][txn.msg.cls==CLASS_LAT]++;
-    end
-
     answered++;
     answered_read += (rsp.opcode == OPC_READ);
     answered_write += (rsp.opcode == OPC_WRITE);
@@ -645,6 +639,10 @@ module tb_epm_host_port
     if (!ready_seen && ready_now) begin
       first_wanted = 1'b1;
       for (int h = 0; h < HOSTS; h++) begin
+        advertised[h][1] = (SWITCHED && (h >= count_now)) ? 0 : cfg_credits_lat[tb_host_id(h)];
+        advertised[h][0] = (SWITCHED && (h >= count_now)) ? 0 : cfg_credits_bw[tb_host_id(h)];
+      end
+      for (int h = 0; h < HOSTS; h++) begin
         for (int t = 0; t < TAGS; t++) begin
           if (quarantine[h][t] == 64'h7fff_ffff_ffff) begin
             quarantine[h][t] = host_cycle + QUARANTINE;
@@ -664,7 +662,7 @@ module tb_epm_host_port
           $fatal(1, "tb: credit while the port is not ready");
         end
         held[h][c]++;
-        if ((h < HOST_COUNT) && (held[h][c] > advertised[h][c])) begin
+        if (held[h][c] > advertised[h][c]) begin
           $fatal(1, "tb: host %0d holds %0d class %0d credits, more than the %0d configured", h,
                  held[h][c], c, advertised[h][c]);
         end
@@ -771,6 +769,7 @@ module tb_epm_host_port
   bit    line_hold         [LANES];
   bit    line_burst        [LANES];
   int    bogus_lines = 0;
+  int    pool_grants       [HOSTS] [2];
   int    bogus_sent = 0;
   int    flushes_seen = 0;
   int    pair_status       [int];
@@ -967,6 +966,7 @@ module tb_epm_host_port
           credit_evt[granted].host  <= tb_host_id(entry.host);
           credit_evt[granted].cls   <= entry.lat ? CLASS_LAT : CLASS_BW;
           granted++;
+          pool_grants[entry.host][entry.lat]++;
 
           work.uid    = entry.uid;
           work.lane   = entry.lane;
@@ -1308,11 +1308,7 @@ module tb_epm_host_port
       directed_send(0, 10, t, OPC_READ, 1'b1, OUT_OK, uid);
       case_class++;
       t = pick_tag(HOST_COUNT);
-      while (out_valid[0]) begin
-        @(posedge host_clk);
-      end
-      send(0, HOST_COUNT, t, OPC_READ, 1'b0, OUT_OK, uid);
-      @(posedge host_clk);
+      directed_send(0, HOST_COUNT, t, OPC_READ, 1'b0, OUT_OK, uid);
       case_host++;
     end else begin
       cfg_lat_enable[LANE_BASE] = 1'b0;
@@ -1408,6 +1404,106 @@ module tb_epm_host_port
     stall_host[h] = 1'b0;
     drain(10000);
     db.delete(uid);
+  endtask
+
+  // A message beyond the credits once earlier messages have left the pool.
+  // Every credit is spent in a burst, and the next message goes out after the
+  // first of them is admitted and before any credit is back at the host, so
+  // the pool has room for it but the host holds no credit. The message must
+  // be dropped with a protocol error, mark no tag and bring no credit back.
+  // A burst longer than the credit return time is held in the pool until it
+  // has been sent whole.
+  task automatic check_overrun(int h, int cls, bit hold_pool);
+    int           uid;
+    int           t;
+    int           count;
+    int           grants_before;
+    int           errors_before;
+    int           guard;
+    int           gap;
+    int           drop_lane;
+    epm_req_msg_t msg;
+
+    guard = 0;
+    while ((held[h][cls] != advertised[h][cls]) || !host_idle(
+        h
+    )) begin
+      @(posedge host_clk);
+      guard++;
+      if (guard > 20000) begin
+        $fatal(1, "tb: host %0d class %0d credits never came home before the overrun check", h,
+               cls);
+      end
+    end
+    count = held[h][cls];
+    if (count == 0) begin
+      $fatal(1, "tb: host %0d has no class %0d credit for the overrun check", h, cls);
+    end
+    grants_before = pool_grants[h][cls];
+    errors_before = protocol_seen;
+
+    // Burst on consecutive host cycles, queued just after the host model's edge
+    stall_host[h] = hold_pool;
+    for (int i = 0; i < count; i++) begin
+      @(posedge host_clk);
+      #1;
+      t = pick_tag(h);
+      send(0, h, t, OPC_READ, cls[0], OUT_OK, uid);
+    end
+    if (hold_pool) begin
+      host_wait(50);
+      if (pool_grants[h][cls] != grants_before) begin
+        $fatal(1, "tb: a message of host %0d left the pool while it was held", h);
+      end
+      stall_host[h] = 1'b0;
+    end
+
+    // Overrun once a message of the burst has been admitted
+    gap = 0;
+    do begin
+      @(posedge host_clk);
+      #1;
+      gap++;
+      if (held[h][cls] != 0) begin
+        $fatal(1, "tb: a credit of host %0d came back before the overrun was sent", h);
+      end
+      if (gap > 200) begin
+        $fatal(1, "tb: no message of the burst left the pool");
+      end
+    end while (pool_grants[h][cls] == grants_before);
+    drop_lane = LANES - 1;
+    t = pick_tag(h);
+    msg = build(h, drop_lane, t, OPC_READ, cls[0], OUT_OK, uid);
+    db[uid].dropped = 1'b1;
+    queue_message(drop_lane, msg, uid);
+    overflow_sent++;
+
+    // A credit shown in the overrun's own cycle is not yet held, so none may
+    // have arrived by the edge that sends it
+    @(posedge host_clk);
+    #1;
+    if (held[h][cls] != 0) begin
+      $fatal(1, "tb: a credit of host %0d arrived with the overrun, which is then legal", h);
+    end
+    host_wait(100);
+    if (protocol_seen != errors_before + 1) begin
+      $fatal(1, "tb: overrun after admission raised %0d protocol errors",
+             protocol_seen - errors_before);
+    end
+    drain(10000);
+    db.delete(uid);
+    host_wait(50);
+    if (held[h][cls] != advertised[h][cls]) begin
+      $fatal(1, "tb: host %0d class %0d holds %0d credits after the overrun, expected %0d", h, cls,
+             held[h][cls], advertised[h][cls]);
+    end
+
+    // The dropped message's tag was never marked, so a read on it is answered
+    directed_send(0, h, t, OPC_READ, cls[0], OUT_OK, uid);
+    drain(10000);
+    overrun_checks++;
+    $display("tb: class %0d overrun of host %0d sent %0d host cycles after a burst of %0d", cls, h,
+             gap, count);
   endtask
 
   // A host that takes no responses must not hold up another host
@@ -1605,10 +1701,9 @@ module tb_epm_host_port
   function automatic void check_credits_home();
     for (int h = 0; h < HOSTS; h++) begin
       for (int c = 0; c < 2; c++) begin
-        int expect_held = (h < HOST_COUNT) ? advertised[h][c] : returned_extra[h][c];
-        if (held[h][c] != expect_held) begin
+        if (held[h][c] != advertised[h][c]) begin
           $fatal(1, "tb: host %0d class %0d holds %0d credits after the drain, expected %0d", h, c,
-                 held[h][c], expect_held);
+                 held[h][c], advertised[h][c]);
         end
       end
       if (outstanding[h] != 0) begin
@@ -1630,8 +1725,6 @@ module tb_epm_host_port
 
     h0 = SWITCHED ? 3 : 0;
     for (int h = 0; h < HOSTS; h++) begin
-      advertised[h][1] = (h < HOST_COUNT) ? cfg_credits_lat[tb_host_id(h)] : 0;
-      advertised[h][0] = (h < HOST_COUNT) ? cfg_credits_bw[tb_host_id(h)] : 0;
       granted_out[h] = 0;
       rsp_slots[h] = RSP_SLOTS;
       withhold_until[h] = 0;
@@ -1661,6 +1754,15 @@ module tb_epm_host_port
     enable <= 1'b1;
     wait_ready();
     host_wait(200);
+    if (SWITCHED) begin
+      for (int h = HOST_COUNT; h < HOSTS; h++) begin
+        if (held[h][0] != advertised[h][0]) begin
+          $fatal(1, "tb: host %0d got %0d of its %0d credits before the count was lowered", h,
+                 held[h][0], advertised[h][0]);
+        end
+      end
+      count_now = HOST_COUNT;
+    end
 
     $display("tb: idle latency");
     measure_idle(h0);
@@ -1693,6 +1795,12 @@ module tb_epm_host_port
 
     $display("tb: credit overflow");
     check_overflow(h0);
+    host_wait(50);
+    check_credits_home();
+
+    $display("tb: credit overrun after admission");
+    check_overrun(h0, 1, 1'b0);
+    check_overrun(h0, 0, 1'b1);
     host_wait(50);
     check_credits_home();
 
@@ -1750,6 +1858,9 @@ module tb_epm_host_port
     if ((host_resets < 1) || (core_resets < 1) || (first_answered < 2)) begin
       $fatal(1, "tb: resets %0d host %0d core, first messages answered %0d", host_resets,
              core_resets, first_answered);
+    end
+    if (overrun_checks != 2) begin
+      $fatal(1, "tb: %0d credit overrun checks ran, expected 2", overrun_checks);
     end
     if (protocol_seen != overflow_sent) begin
       $fatal(1, "tb: %0d protocol errors for %0d messages beyond the credits", protocol_seen,
