@@ -11,11 +11,14 @@ package epm_apb_agent_pkg;
     virtual epm_apb_if vif;
     int                timeout_cycles;
     int                accesses;
+    // Access-phase cycles of the last transfer, PREADY cycle included
+    int                last_waits;
 
     function new(input virtual epm_apb_if vif);
       this.vif       = vif;
       timeout_cycles = 64;
       accesses       = 0;
+      last_waits     = 0;
     endfunction
 
     // Bus idle, driven from the first clock edge
@@ -48,6 +51,7 @@ package epm_apb_agent_pkg;
                  addr, timeout_cycles);
         end
       end while (vif.cb.pready !== 1'b1);
+      last_waits = waited;
       rdata  = vif.cb.prdata;
       slverr = vif.cb.pslverr;
       vif.cb.psel    <= 1'b0;

@@ -118,6 +118,11 @@ package epm_host_agent_pkg;
     int                 adverts_left[MAX_HOSTS][2];
     bit                 log_returns;
     realtime            returns     [MAX_HOSTS][2][$];
+    // Credits received and spent since the port became ready
+    int                 credits_got  [MAX_HOSTS][2];
+    int                 credits_spent[MAX_HOSTS][2];
+    // Largest excess of held over advertised credits reported so far
+    int                 excess_seen  [MAX_HOSTS][2];
 
     // ---- Observations ----
     int                 sent_count;
@@ -188,6 +193,11 @@ package epm_host_agent_pkg;
       return first_send_time == first_credit_time[first_send_host][first_send_class];
     endfunction
 
+    static function string class_text(input int cls);
+      if (cls == int'(CLASS_LAT)) return "latency";
+      return "bandwidth";
+    endfunction
+
     // Host of the lane's credits and responses in the direct build
     local function int lane_host(input int lane, input epm_host_t field);
       return direct ? port : int'(field);
@@ -237,6 +247,11 @@ package epm_host_agent_pkg;
         ready_time  = now;
         foreach (first_credit_time[host, cls]) first_credit_time[host][cls] = NEVER;
         foreach (adverts_left[host, cls]) adverts_left[host][cls] = credit_limit[host][cls];
+        foreach (credits_got[host, cls]) begin
+          credits_got[host][cls]   = 0;
+          credits_spent[host][cls] = 0;
+          excess_seen[host][cls]   = 0;
+        end
         first_send_time  = NEVER;
         first_send_class = -1;
         grant_initial();
@@ -298,11 +313,14 @@ package epm_host_agent_pkg;
       if (adverts_left[host][cls] > 0) adverts_left[host][cls]--;
       else if (log_returns) returns[host][cls].push_back(now);
       credits[host][cls]++;
+      credits_got[host][cls]++;
       sb.hints.credit(host, epm_class_e'(cls));
-      if (credits[host][cls] > credit_limit[host][cls]) begin
-        epm_log::error($sformatf("port %0d host %0d holds %0d %s credits, more than the %0d advertised",
-                                 port, host, credits[host][cls], cls ? "latency" : "bandwidth",
-                                 credit_limit[host][cls]));
+      if (credits[host][cls] - credit_limit[host][cls] > excess_seen[host][cls]) begin
+        excess_seen[host][cls] = credits[host][cls] - credit_limit[host][cls];
+        epm_log::error($sformatf("port %0d host %0d holds %0d %s credits, more than the %0d advertised (%0d received against %0d spent)",
+                                 port, host, credits[host][cls], class_text(cls),
+                                 credit_limit[host][cls], credits_got[host][cls],
+                                 credits_spent[host][cls]));
       end
     endfunction
 
@@ -413,6 +431,16 @@ package epm_host_agent_pkg;
       tag = (req.tag >= 0) ? req.tag : free_tag(host);
       if (tag < 0) return;
 
+      // A message meant to go without a credit goes as an ordinary one when
+      // a credit of its class has come back in the meantime, since the port
+      // cannot tell the two apart.
+      if (req.no_credit && credits[host][cls] != 0) begin
+        epm_log::error($sformatf("port %0d host %0d holds %0d %s credits, so %s cannot go without one",
+                                 port, host, credits[host][cls], class_text(cls),
+                                 req.text()));
+        req.no_credit = 1'b0;
+      end
+
       req.tag    = tag;
       req.port   = port;
       req.lane   = lane;
@@ -420,6 +448,7 @@ package epm_host_agent_pkg;
       req.number = sent_count;
       if (!req.no_credit) begin
         credits[host][cls]--;
+        credits_spent[host][cls]++;
         if (tag_busy[host][tag] == 0) tags_in_use++;
         tag_busy[host][tag]++;
       end

@@ -457,6 +457,8 @@ package epm_scoreboard_pkg;
     epm_pending    inflight  [MAX_HOSTS][TAGS];
     epm_pending    malformed [MAX_HOSTS][TAGS][$];
     epm_pending    abandoned [LANES_MAX][$];
+    // Messages sent without a credit, which must be dropped unanswered
+    int            uncredited[MAX_HOSTS][TAGS];
 
     // Lines the test has made uncorrectable, and lines it has corrupted
     bit            poisoned  [epm_dline_t];
@@ -478,6 +480,7 @@ package epm_scoreboard_pkg;
     realtime       read_latency_max[2];
     int            read_latency_count[2];
     int            commit_caught;
+    int            uncredited_sent;
     int            host_answered[MAX_HOSTS];
     int            hint_count   [MAX_HOSTS][4];
     bit            keep_samples;
@@ -514,6 +517,7 @@ package epm_scoreboard_pkg;
       last_response   = 0.0;
       foreach (status_count[index]) status_count[index] = 0;
       commit_caught   = 0;
+      uncredited_sent = 0;
       foreach (host_answered[host]) host_answered[host] = 0;
       foreach (hint_count[host, hint]) hint_count[host][hint] = 0;
       lat_samples.delete();
@@ -541,7 +545,11 @@ package epm_scoreboard_pkg;
         epm_log::info($sformatf("sent %s%s", req.text(),
                                 req.opcode == OPC_WRITE ? $sformatf(" data %0h", req.data) : ""));
       end
-      if (req.no_credit) return;
+      if (req.no_credit) begin
+        if (req.tag >= 0 && req.tag < TAGS) uncredited[item.host][req.tag]++;
+        uncredited_sent++;
+        return;
+      end
       sent_count++;
       outstanding++;
 
@@ -626,8 +634,10 @@ package epm_scoreboard_pkg;
 
       item = inflight[host][rsp.tag];
       if (item == null) begin
-        epm_log::error($sformatf("port %0d response %s for host %0d tag %0d, which is not in flight",
-                                 port, rsp.status.name(), host, rsp.tag));
+        epm_log::error($sformatf("port %0d response %s for host %0d tag %0d, which is not in flight%s",
+                                 port, rsp.status.name(), host, rsp.tag,
+                                 uncredited[host][rsp.tag] != 0 ?
+                                 " (a message without a credit was sent with that tag)" : ""));
         return;
       end
       inflight[host][rsp.tag] = null;

@@ -20,6 +20,7 @@ package epm_test_registry_pkg;
     if (test == null) test = epm_tests_sched_pkg::make_test(name, env);
     if (test == null) test = epm_tests_stress_pkg::make_test(name, env);
     if (test == null) test = epm_tests_edge_pkg::make_test(name, env);
+    if (test == null) test = epm_tests_check_pkg::make_test(name, env);
     return test;
   endfunction
 
