@@ -262,7 +262,8 @@ package epm_sched_pkg;
 
     gaps[0][1][REL_SAME_BG] = GAP_W'(epm_sum_max(rtw, ccd_l));
     gaps[0][1][REL_OTHER_BG] = GAP_W'(epm_sum_max(rtw, ccd_s));
-    gaps[0][1][REL_OTHER_RANK] = epm_gap_less(cl + rank_gap, cwl);
+    gaps[0][1][REL_OTHER_RANK] =
+        GAP_W'(epm_sum_max(rtw, epm_sum_t'(epm_gap_less(cl + rank_gap, cwl))));
 
     gaps[1][0][REL_SAME_BG] = GAP_W'(epm_sum_max(cwl + burst + epm_sum_t'(timing.t_wtr_l), ccd_l));
     gaps[1][0][REL_OTHER_BG] = GAP_W'(epm_sum_max(cwl + burst + epm_sum_t'(timing.t_wtr_s), ccd_s));

@@ -227,6 +227,16 @@ module tb_epm_sched;
   int          stream_groups;
   int          stream_depth;
 
+  // Reads and writes to eight lines of each rank, kept at most turn_depth
+  // in flight
+  bit          turn_mode;
+  int          turn_depth;
+
+  // Last RD of the subchannel, in DRAM clocks, for tRTW across ranks
+  longint      last_rd_clock;
+  bit          last_rd_rank;
+  int          turn_rank_pairs;
+
   // Latency-class waits, allocate to column command
   bit          lat_on;
   longint      lat_samples[$];
@@ -353,6 +363,14 @@ module tb_epm_sched;
       dram.col  = COL_W'($urandom_range(COL_W'('1)));
       return dram;
     end
+    if (turn_mode) begin
+      dram      = '0;
+      dram.rank = 1'($urandom_range(1));
+      dram.bg   = BG_W'($urandom_range(BANK_GROUPS - 1));
+      dram.row  = ROW_W'(16'h40);
+      dram.col  = COL_W'(dram.bg);
+      return dram;
+    end
     if (rate_mode) begin
       dram.rank = 1'b0;
       dram.bg   = BG_W'(seq_next % BANK_GROUPS);
@@ -416,6 +434,7 @@ module tb_epm_sched;
   function automatic void check_column();
     entry_t         entry;
     epm_dram_addr_t dram;
+    longint         clock;
     if (!col_cmd.valid) return;
     if (!col_issue.valid || col_issue.index != col_cmd.index ||
         col_issue.is_write != col_cmd.is_write) begin
@@ -430,6 +449,20 @@ module tb_epm_sched;
     end
     entry = col_cmd.is_write ? wr_entry[col_cmd.index] : rd_entry[col_cmd.index];
     dram  = cmd_addr(col_cmd.cmd);
+
+    // tRTW holds a WR after a RD of either rank
+    clock = longint'(SLOTS) * cycle + longint'(col_cmd.slot);
+    if (col_cmd.is_write && last_rd_clock >= 0) begin
+      if (clock - last_rd_clock < longint'(timing.t_rtw)) begin
+        fail($sformatf("WR to rank %0d %0d clocks after a RD, tRTW %0d", col_cmd.cmd.rank,
+                       clock - last_rd_clock, timing.t_rtw));
+      end
+      if (col_cmd.cmd.rank != last_rd_rank && clock - last_rd_clock < 40) turn_rank_pairs++;
+    end
+    if (!col_cmd.is_write) begin
+      last_rd_clock = clock;
+      last_rd_rank  = col_cmd.cmd.rank;
+    end
     if (!entry.queued) begin
       fail($sformatf(
            "%s entry %0d issued but not queued (issued twice or never allocated)",
@@ -887,6 +920,7 @@ module tb_epm_sched;
     end
     if (int'($urandom_range(99)) >= p_alloc) return next;
     if (stream_mode && queued_count() >= stream_depth) return next;
+    if (turn_mode && queued_count() >= turn_depth) return next;
     is_write = (!rate_mode || order_mode) && (int'($urandom_range(99)) < p_write);
 
     // A few writes to the other rank, below the watermark, while reads run
@@ -1267,6 +1301,25 @@ module tb_epm_sched;
       fail("same-bank refreshes of the free indices did not go");
     end
     if (steer_other_urgent != 0) fail("a free index was refreshed only once urgent");
+  endtask
+
+  // Reads and writes, half each, to eight lines of each rank. A WR often
+  // follows a RD of the other rank closely, where tRTW must hold.
+  task automatic rank_turnaround(input int cycles);
+    int pairs_before;
+    drain_traffic();
+    pairs_before = turn_rank_pairs;
+    turn_mode    = 1'b1;
+    turn_depth   = 32;
+    p_alloc      = 100;
+    p_write      = 50;
+    p_lat        = 0;
+    repeat (cycles) @(posedge clk);
+    drain_traffic();
+    turn_mode = 1'b0;
+    $display("rank turnaround: %0d WR within 40 clocks of a RD of the other rank, tRTW %0d",
+             turn_rank_pairs - pairs_before, timing.t_rtw);
+    if (turn_rank_pairs == pairs_before) fail("no WR followed a RD of the other rank closely");
   endtask
 
   // With the reference set tFAW equals four tRRD_S and never binds, so this
@@ -1872,6 +1925,11 @@ module tb_epm_sched;
     stream_bg      = 0;
     stream_groups  = 1;
     stream_depth   = N;
+    turn_mode      = 1'b0;
+    turn_depth     = N;
+    last_rd_clock  = -1;
+    last_rd_rank   = 1'b0;
+    turn_rank_pairs = 0;
     next_probe     = 1'b0;
     probe_aged_peak = 0;
     probe_drain    = 1'b0;
@@ -1932,6 +1990,14 @@ module tb_epm_sched;
       end
       if (u_model.violations() != 0) fail("the DDR5 model flagged a violation");
       if (latency_missed) fail("latency class over the specification's bounds");
+      $display("TEST PASSED");
+      $finish;
+    end
+
+    // WR after a RD of the other rank, run on its own
+    if ($test$plusargs("rank_turnaround")) begin
+      rank_turnaround(4000);
+      if (u_model.violations() != 0) fail("the DDR5 model flagged a violation");
       $display("TEST PASSED");
       $finish;
     end

@@ -98,3 +98,10 @@ sched_issue_bound_SRCS  := $(sched_SRCS) formal/sched_bound/epm_sched_bound_prop
                            formal/sched_bound/epm_sched_bound_bind.sv
 sched_issue_bound_FLAGS := $(sched_FLAGS)
 $(BUILD)/unit/sched_issue_bound/Vtb_epm_sched: dv/unit/sched/tb_epm_sched_aged.svh
+
+# Reads and writes to eight lines of each rank, with tRTW across ranks
+UNIT_TESTS += sched_rank_turnaround
+sched_rank_turnaround_TOP   := tb_epm_sched
+sched_rank_turnaround_SRCS  := $(sched_SRCS)
+sched_rank_turnaround_FLAGS := $(sched_FLAGS)
+sched_rank_turnaround_ARGS  := +rank_turnaround
