@@ -642,7 +642,8 @@ module epm_ddr5_model
         end
       end
 
-      // Same rank, write
+      // Write. tCCD_S is a rule between reads only, so a WR to another group
+      // of the rank is held apart by the data bus alone.
       if (is_write) begin
         if (now - wr_bg[rank][bg] < t_ccd_l_wr) begin
           fault(
@@ -651,15 +652,14 @@ module epm_ddr5_model
               ));
           column_flagged = 1'b1;
         end
-        other = latest_other_bg(2, rank, bg);
-        if (now - other < t_ccd_s) begin
-          fault(RULE_CCD_S, cmd, $sformatf(
-                "%0d clocks after a WR in another group, tCCD_S %0d", now - other, t_ccd_s));
-          column_flagged = 1'b1;
-        end
-        if (now - rd_rank[rank] < t_rtw) begin
+        other = latest(rd_rank[0], rd_rank[1]);
+        if (now - other < t_rtw) begin
           fault(RULE_RTW, cmd, $sformatf(
-                "%0d clocks after a RD, tRTW %0d", now - rd_rank[rank], t_rtw));
+                "%0d clocks after a RD of r%0d, tRTW %0d",
+                now - other,
+                (rd_rank[1] > rd_rank[0]) ? 1 : 0,
+                t_rtw
+                ));
           column_flagged = 1'b1;
         end
       end

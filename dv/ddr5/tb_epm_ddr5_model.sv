@@ -488,12 +488,12 @@ module tb_epm_ddr5_model;
     for (int group = 0; group < BANK_GROUPS; group++)
       at(100 + 8 * group, rd(0, group, 0, row(0), 1));
     at(166, rd(1, 0, 0, row(1), 1));
-    at(178, wr(0, 0, 0, row(0), 5));
-    at(186, wr(0, 1, 0, row(0), 5));
-    at(226, wr(0, 0, 0, row(0), 6));
-    at(278, rd(0, 2, 0, row(0), 1));
-    at(296, rd(0, 0, 0, row(0), 5));
-    at(308, rd(0, 0, 0, row(0), 6));
+    at(180, wr(0, 0, 0, row(0), 5));
+    at(188, wr(0, 1, 0, row(0), 5));
+    at(228, wr(0, 0, 0, row(0), 6));
+    at(280, rd(0, 2, 0, row(0), 1));
+    at(298, rd(0, 0, 0, row(0), 5));
+    at(310, rd(0, 0, 0, row(0), 6));
     at(400, preab(0));
     at(401, preab(1));
     counts_start = u_model.counters();
@@ -691,15 +691,15 @@ module tb_epm_ddr5_model;
     at(200, preab(0));
     end_legal();
 
-    begin_case("tCCD_S, WR one clock early", 0);
+    begin_case("WR to WR in another group, data overlap", 0);
     at(0, act(0, 0, 0, row(0)));
     at(8, act(0, 1, 0, row(0)));
     at(50, wr(0, 0, 0, row(0), 0));
     at(57, wr(0, 1, 0, row(0), 0));
     at(200, preab(0));
-    end_case(RULE_CCD_S, 1);
+    end_case(RULE_DATA_BUS, 1);
 
-    begin_case("tCCD_S, WR at the limit", 0);
+    begin_case("WR to WR in another group, back to back", 0);
     at(0, act(0, 0, 0, row(0)));
     at(8, act(0, 1, 0, row(0)));
     at(50, wr(0, 0, 0, row(0), 0));
@@ -722,6 +722,35 @@ module tb_epm_ddr5_model;
     at(108, wr(0, 0, 1, row(0), 0));
     at(240, preab(0));
     end_legal();
+  endtask
+
+  // tCCD_S binds reads alone, so with it widened past a burst a WR to
+  // another group may still follow one burst later.
+  task automatic case_ccd_wide();
+    epm_timing_t wide;
+    wide         = ref_timing();
+    wide.t_ccd_s = 8'd10;
+    timing <= wide;
+    @(negedge clk);
+
+    begin_case("tCCD_S 10, RD one clock early", 2);
+    at(0, act(0, 0, 0, row(0)));
+    at(8, act(0, 1, 0, row(0)));
+    at(50, rd(0, 0, 0, row(0), 0));
+    at(59, rd(0, 1, 0, row(0), 0));
+    at(200, preab(0));
+    end_case(RULE_CCD_S, 1);
+
+    begin_case("tCCD_S 10, WR to another group one burst later", 0);
+    at(0, act(0, 0, 0, row(0)));
+    at(8, act(0, 1, 0, row(0)));
+    at(50, wr(0, 0, 0, row(0), 0));
+    at(58, wr(0, 1, 0, row(0), 0));
+    at(200, preab(0));
+    end_legal();
+
+    timing <= ref_timing();
+    @(negedge clk);
   endtask
 
   task automatic case_turnaround();
@@ -811,7 +840,75 @@ module tb_epm_ddr5_model;
     at(251, preab(1));
     end_legal();
 
-    begin_case("rank switch RD to WR one clock early", 0);
+    begin_case("rank switch WR to WR one clock early", 2);
+    at(0, act(0, 0, 0, row(0)));
+    at(4, act(1, 0, 0, row(0)));
+    at(50, wr(0, 0, 0, row(0), 0));
+    at(59, wr(1, 0, 0, row(0), 0));
+    at(250, preab(0));
+    at(251, preab(1));
+    end_case(RULE_DATA_BUS, 1);
+
+    begin_case("rank switch WR to WR at the limit", 2);
+    at(0, act(0, 0, 0, row(0)));
+    at(4, act(1, 0, 0, row(0)));
+    at(50, wr(0, 0, 0, row(0), 0));
+    at(60, wr(1, 0, 0, row(0), 0));
+    at(250, preab(0));
+    at(251, preab(1));
+    end_legal();
+
+    // tRTW holds across ranks and, at the reference timing, covers the
+    // rank gap of the bus as well.
+    begin_case("tRTW across ranks, WR one clock early", 2);
+    at(0, act(0, 0, 0, row(0)));
+    at(4, act(1, 0, 0, row(0)));
+    at(50, rd(0, 0, 0, row(0), 0));
+    at(63, wr(1, 0, 0, row(0), 0));
+    at(250, preab(0));
+    at(251, preab(1));
+    end_case(RULE_RTW, 1);
+
+    begin_case("tRTW across ranks, WR two clocks early", 2);
+    at(0, act(1, 3, 2, row(0)));
+    at(4, act(0, 5, 1, row(0)));
+    at(50, rd(1, 3, 2, row(0), 0));
+    at(62, wr(0, 5, 1, row(0), 0));
+    at(250, preab(0));
+    at(251, preab(1));
+    end_case(RULE_RTW, 1);
+
+    begin_case("tRTW across ranks, WR at the limit", 2);
+    at(0, act(0, 0, 0, row(0)));
+    at(4, act(1, 0, 0, row(0)));
+    at(50, rd(0, 0, 0, row(0), 0));
+    at(64, wr(1, 0, 0, row(0), 0));
+    at(250, preab(0));
+    at(251, preab(1));
+    end_legal();
+
+    begin_case("tRTW across ranks, later RD of the same rank counts", 0);
+    at(0, act(0, 0, 0, row(0)));
+    at(4, act(1, 0, 0, row(0)));
+    at(12, act(1, 1, 0, row(0)));
+    at(50, rd(0, 0, 0, row(0), 0));
+    at(60, rd(1, 1, 0, row(0), 0));
+    at(73, wr(1, 0, 0, row(0), 0));
+    at(250, preab(0));
+    at(251, preab(1));
+    end_case(RULE_RTW, 1);
+  endtask
+
+  // With tRTW below the rank gap the bus alone decides a RD to WR of the
+  // other rank.
+  task automatic case_rank_switch_short_rtw();
+    epm_timing_t short_rtw;
+    short_rtw       = ref_timing();
+    short_rtw.t_rtw = 8'd8;
+    timing <= short_rtw;
+    @(negedge clk);
+
+    begin_case("tRTW 8, rank switch RD to WR one clock early", 0);
     at(0, act(0, 0, 0, row(0)));
     at(4, act(1, 0, 0, row(0)));
     at(50, rd(0, 0, 0, row(0), 0));
@@ -820,7 +917,7 @@ module tb_epm_ddr5_model;
     at(251, preab(1));
     end_case(RULE_DATA_BUS, 1);
 
-    begin_case("rank switch RD to WR at the limit", 0);
+    begin_case("tRTW 8, rank switch RD to WR at the limit", 0);
     at(0, act(0, 0, 0, row(0)));
     at(4, act(1, 0, 0, row(0)));
     at(50, rd(0, 0, 0, row(0), 0));
@@ -828,6 +925,9 @@ module tb_epm_ddr5_model;
     at(250, preab(0));
     at(251, preab(1));
     end_legal();
+
+    timing <= ref_timing();
+    @(negedge clk);
   endtask
 
   // ==========================================================================
@@ -1433,8 +1533,10 @@ module tb_epm_ddr5_model;
     case_rrd();
     case_faw();
     case_ccd();
+    case_ccd_wide();
     case_turnaround();
     case_rank_switch();
+    case_rank_switch_short_rtw();
     case_precharge();
     case_bank_state();
     case_refresh_timing();
