@@ -125,6 +125,7 @@ package epm_tests_perf_pkg;
     int          noise[LANES_MAX][$];
     int          first[MAX_HOSTS];
     int          count[MAX_HOSTS];
+    int          listed[MAX_HOSTS][$];
     int          subchannel[MAX_HOSTS];
     int          read_percent;
     bit          noise_on;
@@ -160,6 +161,11 @@ package epm_tests_perf_pkg;
       this.count[host] = count;
     endfunction
 
+    // A host given a list of regions draws each line's region from it
+    function void set_region_list(input int host, input int regions[$]);
+      listed[host] = regions;
+    endfunction
+
     // A host given a subchannel reads and writes lines of that subchannel only
     function void set_subchannel(input int host, input int sc);
       subchannel[host] = sc;
@@ -174,6 +180,9 @@ package epm_tests_perf_pkg;
       int line;
       line = random.range(0, 1023);
       if (subchannel[host] >= 0) line = (line & ~12) | (subchannel[host] << 2);
+      if (listed[host].size() != 0) begin
+        return haddr_make(UNIT_OWN, listed[host][random.range(0, listed[host].size() - 1)], line);
+      end
       return haddr_make(UNIT_OWN, first[host] + random.range(0, count[host] - 1), line);
     endfunction
 
@@ -206,7 +215,8 @@ package epm_tests_perf_pkg;
 
     function new(input epm_env env);
       super.new(env);
-      tally = new(env.phy_vif);
+      tally         = new(env.phy_vif);
+      traffic_quiet = 1'b0;
     endfunction
 
     task start_tally();
@@ -306,6 +316,7 @@ package epm_tests_perf_pkg;
       env.phy.recording = 1'b1;
       wait_answer(req);
       answered          = answer_time(req);
+      idle_sent         = req.sent;
       env.phy.recording = 1'b0;
       // The ACT of the read is the last one to its bank before its RD; a
       // zero write of the clear may have opened the same row earlier.
@@ -372,67 +383,39 @@ package epm_tests_perf_pkg;
       return cmd.rank == dram.rank && cmd.bg == dram.bg && cmd.bank == dram.bank;
     endfunction
 
-    // Line of a cleared region on a bank the page timer has closed, a
-    // different bank for each sample
-    function epm_haddr_t closed_bank_line(input int index, input int round);
-      return own_line(round % 4, 256 * ((index + round) % 4) + 16 * (index % 4) + 1 + round / 4);
-    endfunction
-
     // ------------------------------------------------------------------------
-    // Setup of the saturating measurements
+    // Quiet ranks and closed banks
     // ------------------------------------------------------------------------
 
-    // Credits and response slots for back-to-back traffic. In the switched
-    // build the port's 64 credits go mostly to the hosts that own memory,
-    // with at most 32 on each lane.
-    function void saturating_setup(input int lat_host);
-      int memory;
-      for (int host = 0; host < env.hosts; host++) begin
-        memory = 0;
-        foreach (env.mem_hosts[index]) if (env.mem_hosts[index] == host) memory = 1;
-        if (env.switched) begin
-          env.setup.host[host].qos.credits_lat = (host == lat_host) ? 6'd4 : 6'd0;
-          env.setup.host[host].qos.credits_bw  = (host == lat_host) ? 6'd1 : memory ? 6'd12 : 6'd1;
-          env.setup.host[host].qos.read_limit  = (host == lat_host) ? 9'd16 : memory ? 9'd64 : 9'd4;
-          env.agent_of(host).host_rsp_slots[host] = memory ? 64 : 4;
-        end
-      end
-      for (int port = 0; port < env.ports; port++) env.agents[port].knobs.rsp_slots = 32;
-    endfunction
-  endclass
-
-  // ==========================================================================
-  // Idle closed-bank read latency
-  // ==========================================================================
-
-  class epm_test_latency extends epm_perf_test;
     // Core cycles a rank of a subchannel must have been left alone by every
     // other request before a sample is sent to it
     localparam int QUIET_CYCLES = 150;
-    localparam int SAMPLES_WANTED = 32;
-    localparam int ATTEMPT_LIMIT = 64;
     localparam int PICK_LIMIT = 20000;
-    // Regions cleared for the samples, two on each rank
-    localparam int SAMPLE_REGIONS[4] = '{0, 1, 8, 9};
 
-    // Last core cycle with an ACT, RD, WR or PRE on each rank, and the open
-    // state of every bank, from the PHY interface
+    // Cleared regions that pick_line draws from, and the send time of the
+    // last idle_read
+    int      sample_regions[$];
+    realtime idle_sent;
+
+    // Last core cycle with any command on each rank, the last with an ACT,
+    // RD, WR or PRE, and the open state of every bank, from the PHY
+    // interface. With traffic_quiet set a pick ignores refresh commands,
+    // which the sample itself then checks for.
     longint cycle;
+    bit     traffic_quiet;
     longint rank_busy[SUBCHANNELS][RANKS];
+    longint rank_traffic[SUBCHANNELS][RANKS];
     bit     bank_open[SUBCHANNELS][RANKS][BANK_GROUPS][BANKS_PER_BG];
     longint bank_used[SUBCHANNELS][RANKS][BANK_GROUPS][BANKS_PER_BG];
     int     act_count[SUBCHANNELS][RANKS];
     int     wr_count [SUBCHANNELS][RANKS];
-
-    function new(input epm_env env);
-      super.new(env);
-    endfunction
 
     task watch_banks();
       epm_phy_cmd_t cmd;
       cycle = 0;
       foreach (rank_busy[sc, rank]) begin
         rank_busy[sc][rank] = -1000000;
+        rank_traffic[sc][rank] = -1000000;
         act_count[sc][rank] = 0;
         wr_count[sc][rank]  = 0;
       end
@@ -450,16 +433,19 @@ package epm_tests_perf_pkg;
               CMD_ACT: begin
                 bank_open[sc][cmd.rank][cmd.bg][cmd.bank] = 1'b1;
                 rank_busy[sc][cmd.rank] = cycle;
+                rank_traffic[sc][cmd.rank] = cycle;
                 act_count[sc][cmd.rank]++;
               end
               CMD_RD, CMD_WR: begin
                 if (cmd.cmd == CMD_WR) wr_count[sc][cmd.rank]++;
                 if (cmd.ap) bank_open[sc][cmd.rank][cmd.bg][cmd.bank] = 1'b0;
                 rank_busy[sc][cmd.rank] = cycle;
+                rank_traffic[sc][cmd.rank] = cycle;
               end
               CMD_PRE: begin
                 bank_open[sc][cmd.rank][cmd.bg][cmd.bank] = 1'b0;
                 rank_busy[sc][cmd.rank] = cycle;
+                rank_traffic[sc][cmd.rank] = cycle;
               end
               CMD_PREAB, CMD_REFAB: begin
                 for (int group = 0; group < BANK_GROUPS; group++) begin
@@ -496,12 +482,15 @@ package epm_tests_perf_pkg;
       waited = 0;
       while (!found && waited < PICK_LIMIT) begin
         oldest = cycle;
-        foreach (SAMPLE_REGIONS[region]) begin
+        foreach (sample_regions[region]) begin
           for (int line = region; line < 1024; line += 37) begin
-            candidate = own_line(SAMPLE_REGIONS[region], line);
+            candidate = own_line(sample_regions[region], line);
             dram      = dline_dram(own_dline(host, candidate));
             sc        = int'(dline_sc(own_dline(host, candidate)));
-            if (cycle - rank_busy[sc][dram.rank] < QUIET_CYCLES) continue;
+            if (cycle - (traffic_quiet ? rank_traffic[sc][dram.rank] : rank_busy[sc][dram.rank]) <
+                QUIET_CYCLES) begin
+              continue;
+            end
             if (bank_open[sc][dram.rank][dram.bg][dram.bank]) continue;
             if (bank_used[sc][dram.rank][dram.bg][dram.bank] < oldest) begin
               oldest = bank_used[sc][dram.rank][dram.bg][dram.bank];
@@ -523,6 +512,133 @@ package epm_tests_perf_pkg;
         rank_picked = int'(dram.rank);
       end
     endtask
+
+    // ------------------------------------------------------------------------
+    // Idle figure of the latency-class targets
+    // ------------------------------------------------------------------------
+
+    localparam int IDLE_WANTED   = 16;
+    localparam int IDLE_ATTEMPTS = 64;
+
+    // Host edges take five positions against the core clock, repeating
+    // every 10 ns.
+    localparam int HOST_PHASES   = 5;
+
+    // Worst request-to-response time of latency-class reads to closed banks,
+    // each sent to a rank that no zero write or other request has reached
+    // for QUIET_CYCLES, with exactly one ACT and no WR on that rank and no
+    // refresh ahead of its data. The random gap after each read moves the
+    // samples over the clock phases, and sampling goes on until every phase
+    // has a sample. watch_banks must be running, and
+    // sample_regions must hold cleared regions of the host on both ranks,
+    // because the clear keeps one rank busy at a time.
+    task idle_figure(input int host, output real idle, output int samples);
+      epm_haddr_t addr;
+      bit         picked;
+      bit         found;
+      real        front;
+      real        back;
+      real        total;
+      int         refresh;
+      int         writes;
+      int         sc;
+      int         rank;
+      int         acts;
+      int         wrs;
+      int         attempts;
+      int         busy;
+      int         skipped;
+      int         phase;
+      int         phase_samples[HOST_PHASES];
+      bit         every_phase;
+      string      counts;
+      idle        = 0.0;
+      samples     = 0;
+      attempts    = 0;
+      busy        = 0;
+      skipped     = 0;
+      every_phase = 1'b0;
+      foreach (phase_samples[index]) phase_samples[index] = 0;
+      traffic_quiet = 1'b1;
+      while ((samples < IDLE_WANTED || !every_phase) && attempts < IDLE_ATTEMPTS) begin
+        pick_line(host, addr, picked, sc, rank);
+        if (!picked) begin
+          epm_log::error($sformatf("no rank free of other traffic with a closed bank within %0d cycles",
+                                   PICK_LIMIT));
+          break;
+        end
+        attempts++;
+        acts = act_count[sc][rank];
+        wrs  = wr_count[sc][rank];
+        idle_read(host, CLASS_LAT, addr, found, front, back, total, refresh, writes);
+        acts = act_count[sc][rank] - acts;
+        wrs  = wr_count[sc][rank] - wrs;
+        env.wait_cycles(400 + random.range(0, 11));
+        if (!found || acts != 1 || wrs != 0) begin
+          busy++;
+          continue;
+        end
+        if (refresh != 0) begin
+          skipped++;
+          continue;
+        end
+        samples++;
+        if (total > idle) idle = total;
+        phase = int'(longint'($floor(idle_sent / HOST_PERIOD_PS + 0.25)) % HOST_PHASES);
+        phase_samples[phase]++;
+        every_phase = 1'b1;
+        foreach (phase_samples[index]) if (phase_samples[index] == 0) every_phase = 1'b0;
+      end
+      counts = "";
+      foreach (phase_samples[index]) counts = {counts, $sformatf(" %0d", phase_samples[index])};
+      epm_log::info($sformatf("idle figure %.2f cycles from %0d samples, by host clock phase%s; of %0d attempts, %0d met a write or an open bank after the pick and %0d a refresh",
+                              idle, samples, counts, attempts, busy, skipped));
+      if (samples < IDLE_WANTED) begin
+        epm_log::error($sformatf("only %0d idle samples in %0d attempts", samples, attempts));
+      end
+      if (!every_phase) begin
+        epm_log::error($sformatf("idle samples missed a host clock phase (samples by phase%s)",
+                                 counts));
+      end
+    endtask
+
+    // ------------------------------------------------------------------------
+    // Setup of the saturating measurements
+    // ------------------------------------------------------------------------
+
+    // Credits and response slots for back-to-back traffic. In the switched
+    // build the port's 64 credits go mostly to the hosts that own memory,
+    // with at most 32 on each lane.
+    function void saturating_setup(input int lat_host);
+      int memory;
+      for (int host = 0; host < env.hosts; host++) begin
+        memory = 0;
+        foreach (env.mem_hosts[index]) if (env.mem_hosts[index] == host) memory = 1;
+        if (env.switched) begin
+          env.setup.host[host].qos.credits_lat = (host == lat_host) ? 6'd4 : 6'd0;
+          env.setup.host[host].qos.credits_bw  = (host == lat_host) ? 6'd1 : memory ? 6'd12 : 6'd1;
+          env.setup.host[host].qos.read_limit  = (host == lat_host) ? 9'd16 : memory ? 9'd64 : 9'd4;
+          env.agent_of(host).host_rsp_slots[host] = memory ? 64 : 4;
+        end
+      end
+      for (int port = 0; port < env.ports; port++) env.agents[port].knobs.rsp_slots = 32;
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Idle closed-bank read latency
+  // ==========================================================================
+
+  class epm_test_latency extends epm_perf_test;
+    localparam int SAMPLES_WANTED = 32;
+    localparam int ATTEMPT_LIMIT = 64;
+    // Regions cleared for the samples, two on each rank
+    localparam int SAMPLE_REGIONS[4] = '{0, 1, 8, 9};
+
+    function new(input epm_env env);
+      super.new(env);
+      foreach (SAMPLE_REGIONS[region]) sample_regions.push_back(SAMPLE_REGIONS[region]);
+    endfunction
 
     virtual task run();
       epm_haddr_t addr;
@@ -857,24 +973,29 @@ package epm_tests_perf_pkg;
 
   // Options: +lat_refresh=all for all-bank refresh, +lat_hot=1 for the
   // temperature flag, +lat_samples=N, and +lat_budget=N cycles to collect
-  // them in.
+  // them in. +lat_window=N runs the latency host for exactly N cycles
+  // instead and asks for at least +lat_min=N reads. +lat_regions=pair puts
+  // every host on its regions 0 and 8, bank index 0 of both ranks, and
+  // +lat_depth=N sets the latency reads in flight (CREDITS_LAT otherwise).
   class epm_test_lat_load extends epm_perf_test;
+    localparam int PAIR[2]       = '{0, 8};
+    localparam int DRAIN_LIMIT   = 20000;
+
     function new(input epm_env env);
       super.new(env);
     endfunction
 
     virtual task run();
       string       mode;
+      string       layout;
+      string       conditions;
+      string       tail;
       bit          hot;
+      bit          pair;
       int          wanted;
+      int          window;
       int          lat_host;
       int          port;
-      bit          found;
-      real         front;
-      real         back;
-      real         total;
-      int          refresh;
-      int          writes;
       real         idle;
       int          idle_samples;
       real         samples[$];
@@ -884,11 +1005,15 @@ package epm_tests_perf_pkg;
       int          rank;
       int          budget;
       int          waited;
+      int          drain;
       epm_host_req req;
       if (!$value$plusargs("lat_refresh=%s", mode)) mode = "same_bank";
+      if (!$value$plusargs("lat_regions=%s", layout)) layout = "span";
+      pair   = layout == "pair";
       hot    = plusarg_int("lat_hot", 0) != 0;
-      wanted = plusarg_int("lat_samples", 2000);
-      budget = plusarg_int("lat_budget", 60000);
+      window = plusarg_int("lat_window", 0);
+      wanted = window != 0 ? plusarg_int("lat_min", 1000) : plusarg_int("lat_samples", 2000);
+      budget = window != 0 ? window : plusarg_int("lat_budget", 60000);
       lat_host = mem(0);
       if (mode == "all") begin
         env.setup.refresh              = ref_refresh(1'b0);
@@ -898,33 +1023,33 @@ package epm_tests_perf_pkg;
       saturating_setup(lat_host);
       env.bring_up();
       env.ctl.temp_hot = hot ? 2'b11 : 2'b00;
-      foreach (env.mem_hosts[index]) clear_regions(mem(index), first_region(index, 8), 8);
+      fork
+        watch_banks();
+      join_none
+      foreach (env.mem_hosts[index]) begin
+        if (pair) begin
+          clear_regions(mem(index), PAIR[0], 1);
+          clear_regions(mem(index), PAIR[1], 1);
+        end else begin
+          clear_regions(mem(index), first_region(index, 8), 8);
+        end
+      end
+      // Idle samples go to regions 0 and 8 of the latency host, one on each
+      // rank, so that one rank is always free of the clear
+      if (!pair) clear_regions(lat_host, PAIR[1], 1);
+      foreach (PAIR[index]) sample_regions.push_back(PAIR[index]);
       env.wait_quiet(400000);
       env.wait_cycles(2000);
-
-      // Idle figure: worst request-to-response time of latency-class reads
-      // to closed banks with no refresh ahead of their data. Rounds go on
-      // past 12 only until 8 samples are found, because the temperature flag
-      // puts a refresh ahead of about one read in three.
-      idle         = 0.0;
-      idle_samples = 0;
-      for (int round = 0; round < 32 && (round < 12 || idle_samples < 8); round++) begin
-        idle_read(lat_host, CLASS_LAT, closed_bank_line(0, round), found, front, back, total,
-                  refresh, writes);
-        if (found && refresh == 0) begin
-          idle_samples++;
-          if (total > idle) idle = total;
-        end
-        env.wait_cycles(400 + random.range(0, 11));
-      end
-      if (idle_samples < 8) epm_log::error($sformatf("only %0d idle samples", idle_samples));
+      idle_figure(lat_host, idle, idle_samples);
 
       // Every other host saturates
       use_sources(lat_host);
       port = env.agent_of(lat_host).port;
-      sources[port].lat_in_flight = int'(env.setup.host[lat_host].qos.credits_lat);
+      sources[port].lat_in_flight = plusarg_int("lat_depth",
+                                                int'(env.setup.host[lat_host].qos.credits_lat));
       foreach (env.mem_hosts[index]) begin
         sources[env.agent_of(mem(index)).port].set_regions(mem(index), first_region(index, 8), 8);
+        if (pair) sources[env.agent_of(mem(index)).port].set_region_list(mem(index), '{PAIR[0], PAIR[1]});
       end
       // In the switched build only the hosts that own memory reach the
       // DRAM; the others load the port with requests that end in ACCESS.
@@ -938,24 +1063,37 @@ package epm_tests_perf_pkg;
       noise_on(1'b1);
       env.wait_cycles(3000);
 
+      // Reads still in flight when sending stops are answered under the
+      // same load and counted, so the slowest ones are not left out.
       sources[port].lat_on = 1'b1;
       waited = 0;
-      while (samples.size() < wanted && waited < budget) begin
+      drain  = 0;
+      while ((sources[port].lat_on || sources[port].lat_pending.size() != 0) &&
+             drain < DRAIN_LIMIT) begin
         env.wait_cycles(1);
-        waited++;
+        if (sources[port].lat_on) waited++;
+        else drain++;
         for (int index = sources[port].lat_pending.size() - 1; index >= 0; index--) begin
           req = sources[port].lat_pending[index];
           if (req.port < 0 || req_item(req) != null) continue;
           samples.push_back((answer_time(req) - HOST_PERIOD_PS - req.sent) / CORE_PERIOD_PS);
           sources[port].lat_pending.delete(index);
         end
+        if ((window == 0 && samples.size() >= wanted) || waited >= budget) begin
+          sources[port].lat_on = 1'b0;
+        end
       end
-      sources[port].lat_on = 1'b0;
       noise_on(1'b0);
+      if (sources[port].lat_pending.size() != 0) begin
+        epm_log::error($sformatf("%0d latency-class reads unanswered %0d cycles after the last was sent",
+                                 sources[port].lat_pending.size(), DRAIN_LIMIT));
+      end
       if (samples.size() < wanted) begin
         epm_log::error($sformatf("only %0d of %0d latency-class reads answered in %0d cycles",
                                  samples.size(), wanted, budget));
       end
+      epm_log::info($sformatf("%0d latency-class reads answered in %0d cycles, %0d in flight at most",
+                              samples.size(), waited, sources[port].lat_in_flight));
 
       if (samples.size() == 0) begin
         epm_log::error("no latency-class read was answered under load");
@@ -969,9 +1107,20 @@ package epm_tests_perf_pkg;
       rank    = (999 * sorted.size() + 999) / 1000;
       p999    = sorted[rank - 1];
       longest = sorted[sorted.size() - 1];
-      epm_log::info($sformatf("latency class under load (%s refresh%s, %0d noisy hosts): idle %.2f cycles from %0d samples, 99.9th percentile %.2f (%.2f over idle, limit %.0f), longest %.2f (%.2f over idle, limit %.0f) over %0d reads",
-                              mode == "all" ? "all-bank" : "same-bank",
-                              hot ? ", temperature flag set" : "", env.hosts - 1, idle,
+      tail    = "";
+      for (int index = sorted.size() - 1; index >= 0 && index >= sorted.size() - 5; index--) begin
+        tail = {tail, $sformatf(" %.2f", sorted[index] - idle)};
+      end
+      epm_log::info($sformatf("five longest latency-class reads over idle:%s", tail));
+
+      // Texts are set by branch, because a conditional operator pads the
+      // shorter literal to the width of the longer one.
+      if (mode == "all") conditions = "all-bank refresh";
+      else conditions = "same-bank refresh";
+      if (hot) conditions = {conditions, ", temperature flag set"};
+      if (pair) conditions = {conditions, ", regions 0 and 8"};
+      epm_log::info($sformatf("latency class under load (%s, %0d noisy hosts): idle %.2f cycles from %0d samples, 99.9th percentile %.2f (%.2f over idle, limit %.0f), longest %.2f (%.2f over idle, limit %.0f) over %0d reads",
+                              conditions, env.hosts - 1, idle,
                               idle_samples, p999, p999 - idle, P999_OVER_IDLE, longest,
                               longest - idle, MAX_OVER_IDLE, sorted.size()));
       if (p999 - idle > P999_OVER_IDLE) begin
@@ -1098,13 +1247,8 @@ package epm_tests_perf_pkg;
 
     virtual task run();
       int          host;
-      bit          found;
-      real         front;
-      real         back;
-      real         total;
-      int          refresh;
-      int          writes;
       real         idle;
+      int          idle_samples;
       epm_class_e  cls;
       epm_host_req write;
       epm_host_req other;
@@ -1115,17 +1259,15 @@ package epm_tests_perf_pkg;
       use_queues();
       env.bring_up();
       host = mem(0);
+      fork
+        watch_banks();
+      join_none
       clear_regions(host, 0, 4);
+      clear_regions(host, 8, 1);
+      sample_regions = '{0, 8};
       env.wait_quiet();
       env.wait_cycles(2000);
-
-      idle = 0.0;
-      for (int round = 0; round < 4; round++) begin
-        idle_read(host, CLASS_LAT, closed_bank_line(0, round), found, front, back, total, refresh,
-                  writes);
-        if (found && refresh == 0 && total > idle) idle = total;
-        env.wait_cycles(400);
-      end
+      idle_figure(host, idle, idle_samples);
 
       for (int trial = 0; trial < 3; trial++) begin
         write = send(host, OPC_WRITE, cls, own_line(FAR_REGION + trial, 5 + trial));

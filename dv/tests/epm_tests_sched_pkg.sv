@@ -1213,6 +1213,121 @@ package epm_tests_sched_pkg;
   endclass
 
   // ==========================================================================
+  // Read to write turnaround across ranks
+  // ==========================================================================
+
+  // One host reads and writes, half each, eight lines of subchannel 0 in
+  // region 0 (rank 0) and eight in region 8 (rank 1), keeping up to 32
+  // requests in flight. tRTW binds a WR after a RD of either rank, so the
+  // DDR5 model must see no WR within tRTW of any RD. The test checks the
+  // same gap on its own command log and asks for enough RD to WR rank
+  // switches near the limit to show the case was reached. Options:
+  // +turn_window=N cycles of traffic, +turn_depth=N requests in flight.
+  class epm_test_rank_turnaround extends epm_sched_test;
+    localparam int REGIONS[2]  = '{0, 8};
+    localparam int NEAR_CLOCKS = 32;
+    localparam int NEAR_WANTED = 20;
+
+    function new(input epm_env env);
+      super.new(env);
+    endfunction
+
+    virtual task run();
+      epm_haddr_t     lines[$];
+      epm_host_req    open[$];
+      epm_host_req    req;
+      epm_dline_t     dline;
+      epm_dram_addr_t dram;
+      int             host;
+      int             window;
+      int             depth;
+      int             sent;
+      longint         last_rd[RANKS];
+      longint         gap;
+      longint         closest;
+      int             other;
+      int             close_switches;
+      int             early;
+      int             t_rtw;
+      host   = mem(0);
+      window = plusarg_int("turn_window", 4000);
+      depth  = plusarg_int("turn_depth", 32);
+      t_rtw  = int'(env.setup.timing.t_rtw);
+      open_hosts();
+      use_queues();
+      env.bring_up();
+
+      // Eight bank groups of each rank on subchannel 0
+      foreach (REGIONS[rank]) begin
+        for (int group = 0; group < BANK_GROUPS; group++) begin
+          lines.push_back(own_line(REGIONS[rank], 16 * group + group % 4));
+          dline = own_dline(host, lines[$]);
+          dram  = dline_dram(dline);
+          if (dline_sc(dline) != 0 || int'(dram.rank) != rank) begin
+            $fatal(1, "%s is not on subchannel 0 rank %0d", dline_text(dline), rank);
+          end
+        end
+      end
+      clear_regions(host, '{REGIONS[0], REGIONS[1]});
+      env.wait_cycles(2000);
+
+      // Mixed traffic
+      start_watch();
+      sent = 0;
+      for (int cycle = 0; cycle < window; cycle++) begin
+        for (int index = open.size() - 1; index >= 0; index--) begin
+          if (open[index].port >= 0 && req_item(open[index]) == null) open.delete(index);
+        end
+        if (open.size() < depth) begin
+          req = send(host, random.chance(50) ? OPC_READ : OPC_WRITE, CLASS_BW,
+                     lines[random.range(0, lines.size() - 1)]);
+          open.push_back(req);
+          sent++;
+        end
+        env.wait_cycles(1);
+      end
+      stop_watch();
+
+      // RD to WR gaps of subchannel 0. tRTW counts from the last RD of
+      // either rank, and the stimulus check counts rank switches.
+      foreach (last_rd[rank]) last_rd[rank] = -1_000_000;
+      closest = 1_000_000;
+      close_switches    = 0;
+      early   = 0;
+      foreach (events[index]) begin
+        if (events[index].sc != 0) continue;
+        case (events[index].cmd.cmd)
+          CMD_RD: last_rd[events[index].cmd.rank] = events[index].clock;
+          CMD_WR: begin
+            other = !events[index].cmd.rank;
+            if (events[index].clock - last_rd[other] < NEAR_CLOCKS) close_switches++;
+            gap = events[index].clock - (last_rd[0] > last_rd[1] ? last_rd[0] : last_rd[1]);
+            if (gap < closest) closest = gap;
+            if (gap < t_rtw) begin
+              early++;
+              if (early <= 4) begin
+                epm_log::error($sformatf("WR to rank %0d at DRAM clock %0d, %0d clocks after a RD to rank %0d, tRTW %0d",
+                                         events[index].cmd.rank, events[index].clock, gap,
+                                         last_rd[0] > last_rd[1] ? 0 : 1, t_rtw));
+              end
+            end
+          end
+          default: ;
+        endcase
+      end
+      epm_log::info($sformatf("rank turnaround: %0d requests in %0d cycles, %0d RD and %0d WR on subchannel 0, %0d WR within %0d clocks of a RD of the other rank, closest RD to WR %0d clocks (tRTW %0d), %0d inside tRTW",
+                              sent, window, count_cmd(0, CMD_RD), count_cmd(0, CMD_WR), close_switches,
+                              NEAR_CLOCKS, closest, t_rtw, early));
+      if (close_switches < NEAR_WANTED) begin
+        epm_log::error($sformatf("only %0d WR within %0d clocks of a RD of the other rank, %0d wanted",
+                                 close_switches, NEAR_CLOCKS, NEAR_WANTED));
+      end
+      foreach (open[index]) wait_answer(open[index], 40000);
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
   // Selection
   // ==========================================================================
 
@@ -1225,6 +1340,7 @@ package epm_tests_sched_pkg;
     epm_test_release_write_mode release_write_mode;
     epm_test_move_same_line     move_same_line;
     epm_test_refresh_batch      refresh_batch;
+    epm_test_rank_turnaround    rank_turnaround;
     case (name)
       "aged_read": begin
         aged_vs_stream = new(env, 1'b0);
@@ -1261,6 +1377,10 @@ package epm_tests_sched_pkg;
       "refresh_batch": begin
         refresh_batch = new(env);
         return refresh_batch;
+      end
+      "rank_turnaround": begin
+        rank_turnaround = new(env);
+        return rank_turnaround;
       end
       "seq_bandwidth": begin
         seq_bandwidth = new(env);
