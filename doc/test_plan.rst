@@ -191,10 +191,13 @@ the harness and whether the proof is unbounded or bounded at a stated depth.
 ============================  ================================================  ======================  ======================
 Property                      Statement                                         Proof                   Simulation
 ============================  ================================================  ======================  ======================
-p_pop_fresh                   a pop takes a word pushed after the last pop of   cdc_fifo, 80 steps      common_cdc_fifo, tops
-                              its slot, so no word is popped twice
-p_pop_data                    a popped word is the one last written to its      cdc_fifo, 80 steps      common_cdc_fifo, tops
-                              slot
+p_no_overwrite                a push never lands on a word not yet popped,      cdc_fifo, 80 steps      common_cdc_fifo, tops
+                              unless a flush has discarded it
+p_pop_held                    a pop takes a word pushed and not discarded       cdc_fifo, 80 steps      common_cdc_fifo, tops
+p_pop_data                    a popped word carries the data pushed             cdc_fifo, 80 steps      common_cdc_fifo, tops
+p_pop_oldest                  a pop takes the oldest word held                  cdc_fifo, 80 steps      common_cdc_fifo, tops
+p_shows_word                  a held word shows at the running read side        cdc_fifo, 80 steps      common_cdc_fifo, tops
+                              within six read cycles
 p_flip_onto_idle              the epoch flips only onto an idle epoch           extent_mgr, 13 cycles   tops
 p_one_done                    a command ends exactly once                       extent_mgr, 13 cycles   tops
 p_done_open                   a command end belongs to an open command          extent_mgr, 13 cycles   tops
@@ -254,18 +257,34 @@ p_urgent_bound                an urgent rank finishes a refresh within 10       
 
 The clock-crossing FIFO is checked at a width of 2 bits and a depth of 4
 words, with each side reset at its first edges and each side's inputs taken
-at the falling edge of its clock. A flush may discard words without a pop, so
-the properties allow a push onto a word not yet popped. The clocks keep the
-ratio of the specification. Between two rising edges of the slower clock the
-faster one rises once or twice, and between two rising edges of the faster
-clock the slower one rises at most once. The check runs twice, with the write
-side on the slower clock (task ``host_to_core``) and on the faster one (task
-``core_to_host``). It is a bounded check of 80 solver steps (``abc bmc3``),
-in which the faster clock completes at most 40 cycles, and it takes about 8
-CPU-minutes for both tasks. An unbounded proof with ``abc pdr`` did not
-converge in 10 minutes on a shared machine and is not part of the target.
-Order across slots and a bound on the time a pushed word takes to show are
-not yet proved.
+at the falling edge of its clock. A shadow store beside the FIFO marks a slot
+held from its push until its pop, and at each push it records which slots
+were already held, which gives the order of pops. Every flush clears the
+write pointer, whichever side asked for it, and the shadow store drops every
+held word at that clear. That is the only way a word may leave without a
+pop. The clocks keep the ratio of the specification. Between two rising
+edges of the slower clock the faster one rises once or twice, and between
+two rising edges of the faster clock the slower one rises at most once. The
+check runs twice, with the write side on the slower clock (task
+``host_to_core``) and on the faster one (task ``core_to_host``). It is a
+bounded check of 80 solver steps (``abc bmc3``). A clock cycle takes at
+least two steps, so each clock completes at most 40 cycles within the depth.
+An unbounded proof with ``abc pdr`` did not converge in 10 minutes on a
+shared machine and is not part of the target.
+
+Each side waits 16 of its cycles after reset before it asks for a flush, so
+the flush that follows reset ends near step 44 and both sides run from about
+step 62. The task ``cover`` runs both sides on one clock and reaches a push,
+a pop, a full FIFO and the flush after reset within the 80 steps. A reset in
+mid-traffic starts another 16-cycle wait of at least 32 steps, so no flush
+within the depth can discard a stored word. The flush exception of ``p_no_overwrite`` and
+``p_pop_held``, and every property after a flush that discards words, are
+therefore checked in simulation only. The read side sees at most about seven
+cycles of traffic within the depth, so ``p_shows_word`` is checked only for
+words pushed in those cycles. The task ``flush_cover`` looks for a flush
+that discards a word, and a pop after it, within 160 steps. It is not part
+of ``make formal``, and no proof runs to its depth. A run of 40 minutes on a
+shared machine did not decide it.
 
 Before the current flush handshake the check failed at step 40 of
 ``core_to_host``. Both sides left a flush, the core side was reset for one

@@ -99,6 +99,15 @@ module fv_epm_cdc_fifo #(
     m_rd_ratio : assume (3'(rd_rises_r - rd_rises_at_wr_r) <= 3'(RD_PER_WR));
   end
 
+  // ---- One clock for the cover task ----
+  // A cover needs only one trace that the proof harness allows, so the cover
+  // task runs both sides on one clock, which keeps its search short.
+`ifdef FV_ONE_CLOCK
+  always_comb begin
+    m_one_clock : assume (wr_clk == rd_clk);
+  end
+`endif
+
   // ---- Interface rules ----
   // Full and empty change only at rising edges, so the values seen at the
   // falling edge still hold at the next rising one. A side in reset shows
