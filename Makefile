@@ -259,7 +259,10 @@ FORMAL_LIMIT ?= 4000
 
 formal-%:
 	@mkdir -p $(BUILD)/formal
-	@mode="$$(awk '/^([a-z_]+: )?(mode|depth) / {printf "%s%s", sep, $$0; sep=", "}' formal/$*/$*.sby)"; \
+	@mode="$$(awk '/^\[/ {section = $$0; next} \
+	  section == "[tasks]" && (NF == 1 || $$NF == "default") {for (i = 1; i <= NF; i++) run[$$i] = 1} \
+	  /^([a-z_]+: )?(mode|depth) / {task = $$1; sub(/:$$/, "", task); \
+	    if ($$1 !~ /:$$/ || run[task]) {printf "%s%s", sep, $$0; sep=", "}}' formal/$*/$*.sby)"; \
 	start=$$(date +%s); TIMEFORMAT='%U %S'; \
 	{ time timeout -k 30 $(FORMAL_LIMIT) sby -f --prefix $(BUILD)/formal/$* formal/$*/$*.sby \
 	  > $(BUILD)/formal/$*.log 2>&1; } 2> $(BUILD)/formal/$*.cpu; rc=$$?; \

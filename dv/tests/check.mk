@@ -7,23 +7,23 @@ TOP_TESTS += direct_regs_unlisted_bits
 direct_regs_unlisted_bits_BUILD := direct
 direct_regs_unlisted_bits_ARGS  := +test=regs_unlisted +verilator+seed+9201 $(TOP_RUN)
 # Known failure: FWQ_DATA keeps bits 31:28, which the specification does not list
-direct_regs_unlisted_bits_XFAIL := 1
+
 
 TOP_TESTS += switched_regs_unlisted_bits
 switched_regs_unlisted_bits_BUILD := switched
 switched_regs_unlisted_bits_ARGS  := +test=regs_unlisted +verilator+seed+9202 $(TOP_RUN)
 # Known failure: FWQ_DATA keeps bits 31:28, which the specification does not list
-switched_regs_unlisted_bits_XFAIL := 1
+
 
 # ---- Message sent without a request credit ----
 TOP_TESTS += direct_credit_overrun
 direct_credit_overrun_BUILD := direct
 direct_credit_overrun_ARGS  := +test=credit_overrun +verilator+seed+9203 $(TOP_RUN)
 # Known failure: a message past the credits is answered once the earlier ones have been admitted
-direct_credit_overrun_XFAIL := 1
+
 
 TOP_TESTS += switched_credit_overrun
 switched_credit_overrun_BUILD := switched
 switched_credit_overrun_ARGS  := +test=credit_overrun +verilator+seed+9204 $(TOP_RUN)
 # Known failure: a message past the credits is answered once the earlier ones have been admitted
-switched_credit_overrun_XFAIL := 1
+
