@@ -237,6 +237,9 @@ module tb_epm_sched;
   bit          last_rd_rank;
   int          turn_rank_pairs;
 
+  // Traffic to bank index 0 of both ranks only
+  bit          index_mode;
+
   // Latency-class waits, allocate to column command
   bit          lat_on;
   longint      lat_samples[$];
@@ -384,6 +387,7 @@ module tb_epm_sched;
     dram.bank = BANK_W'($urandom_range(BANKS_PER_BG - 1));
     dram.row  = ROW_W'($urandom_range(rows_per_bank - 1) * 97 + 5);
     dram.col  = COL_W'($urandom_range(cols_used - 1));
+    if (index_mode) dram.bank = '0;
     return dram;
   endfunction
 
@@ -1821,12 +1825,27 @@ module tb_epm_sched;
   // running. The bounds are the specification's, over the idle wait.
   bit latency_missed;
 
-  task automatic loaded_latency(input string name, input bit same_bank, input bit hot,
-                                input int cycles);
+  function automatic void latency_judge(input string name);
     longint sorted[$];
     longint p999;
     longint worst;
     int     index;
+    sorted = lat_samples;
+    sorted.sort();
+    if (sorted.size() < 1000) fail($sformatf("%0d latency-class samples", sorted.size()));
+    index = (sorted.size() * 999 + 999) / 1000 - 1;
+    p999  = sorted[index] - idle_wait;
+    worst = sorted[sorted.size()-1] - idle_wait;
+    $display("latency class, %s: %0d reads, 99.9th percentile %0d and worst %0d cycles over idle",
+             name, sorted.size(), p999, worst);
+    if (p999 > 80 || worst > 200) begin
+      $display("latency class, %s: over the specification's bounds of 80 and 200 cycles", name);
+      latency_missed = 1'b1;
+    end
+  endfunction
+
+  task automatic loaded_latency(input string name, input bit same_bank, input bit hot,
+                                input int cycles);
     set_refresh(1'b0, same_bank);
     repeat (20) @(posedge clk);
     set_refresh(1'b1, same_bank);
@@ -1843,20 +1862,53 @@ module tb_epm_sched;
     lat_on = 1'b1;
     repeat (cycles) @(posedge clk);
     lat_on = 1'b0;
-    sorted = lat_samples;
-    sorted.sort();
-    if (sorted.size() < 1000) fail($sformatf("%0d latency-class samples", sorted.size()));
-    index = (sorted.size() * 999 + 999) / 1000 - 1;
-    p999  = sorted[index] - idle_wait;
-    worst = sorted[sorted.size()-1] - idle_wait;
-    $display("latency class, %s: %0d reads, 99.9th percentile %0d and worst %0d cycles over idle",
-             name, sorted.size(), p999, worst);
-    if (p999 > 80 || worst > 200) begin
-      $display("latency class, %s: over the specification's bounds of 80 and 200 cycles", name);
-      latency_missed = 1'b1;
-    end
+    latency_judge(name);
     p_lat = 0;
     drain_traffic();
+    temp_hot      <= 1'b0;
+    rows_per_bank = 4;
+    cols_used     = 8;
+    free_min      = 8;
+    free_max      = 60;
+  endtask
+
+  // All traffic goes to bank index 0 of both ranks with same-bank refresh at
+  // the doubled rate, so REFsb of that index often starts just before a
+  // latency-class read arrives. One latency-class read is kept in flight,
+  // the share of one subchannel when a host keeps four in flight across
+  // four, among saturating two-to-one bandwidth traffic.
+  function automatic int lat_in_flight();
+    int count;
+    count = forced.size();
+    for (int e = 0; e < N; e++) count += int'(rd_entry[e].queued && rd_entry[e].lat);
+    return count;
+  endfunction
+
+  task automatic index_latency(input string name, input int cycles);
+    set_refresh(1'b0, 1'b1);
+    repeat (20) @(posedge clk);
+    set_refresh(1'b1, 1'b1);
+    temp_hot      <= 1'b1;
+    index_mode    = 1'b1;
+    rows_per_bank = 64;
+    cols_used     = 64;
+    p_alloc       = 100;
+    p_write       = 33;
+    p_lat         = 0;
+    free_min      = 24;
+    free_max      = 36;
+    repeat (RATE_WARMUP) @(posedge clk);
+    lat_samples.delete();
+    lat_on = 1'b1;
+    repeat (cycles) begin
+      if (lat_in_flight() == 0) forced.push_back(random_addr());
+      @(posedge clk);
+    end
+    while (forced.size() != 0) @(posedge clk);
+    lat_on = 1'b0;
+    latency_judge(name);
+    drain_traffic();
+    index_mode    = 1'b0;
     temp_hot      <= 1'b0;
     rows_per_bank = 4;
     cols_used     = 8;
@@ -1926,6 +1978,7 @@ module tb_epm_sched;
     stream_groups  = 1;
     stream_depth   = N;
     turn_mode      = 1'b0;
+    index_mode     = 1'b0;
     turn_depth     = N;
     last_rd_clock  = -1;
     last_rd_rank   = 1'b0;
@@ -1998,6 +2051,16 @@ module tb_epm_sched;
     if ($test$plusargs("rank_turnaround")) begin
       rank_turnaround(4000);
       if (u_model.violations() != 0) fail("the DDR5 model flagged a violation");
+      $display("TEST PASSED");
+      $finish;
+    end
+
+    // Latency class with traffic on one bank index and the temperature flag
+    if ($test$plusargs("hot_index")) begin
+      idle_latency();
+      index_latency("bank index 0, same-bank refresh, temperature flag", 48000);
+      if (u_model.violations() != 0) fail("the DDR5 model flagged a violation");
+      if (latency_missed) fail("latency class over the specification's bounds");
       $display("TEST PASSED");
       $finish;
     end

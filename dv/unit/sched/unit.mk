@@ -105,3 +105,13 @@ sched_rank_turnaround_TOP   := tb_epm_sched
 sched_rank_turnaround_SRCS  := $(sched_SRCS)
 sched_rank_turnaround_FLAGS := $(sched_FLAGS)
 sched_rank_turnaround_ARGS  := +rank_turnaround
+
+# Latency class with all traffic on bank index 0 of both ranks, same-bank
+# refresh and the temperature flag
+UNIT_TESTS += sched_latency_hot
+sched_latency_hot_TOP   := tb_epm_sched
+sched_latency_hot_SRCS  := $(sched_SRCS)
+sched_latency_hot_FLAGS := $(sched_FLAGS)
+sched_latency_hot_ARGS  := +hot_index
+# Known failure: 99.9th percentile 97 and worst 102 cycles over idle, because the RD of a read that waits out a REFsb meets a write batch
+sched_latency_hot_XFAIL := 1
