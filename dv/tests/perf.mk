@@ -64,14 +64,12 @@ LAT_HOT_ARGS := +test=lat_load +lat_hot=1 +lat_regions=pair +lat_window=18000 +l
 TOP_TESTS += direct_lat_hot_garnet
 direct_lat_hot_garnet_BUILD := direct
 direct_lat_hot_garnet_ARGS  := $(LAT_HOT_ARGS) +verilator+seed+7003 $(TOP_RUN)
-# Known failure: a WR 12 clocks after a RD of the other rank breaks tRTW of 14, and past that check the 99.9th percentile is 80.4 cycles over an idle 40.8 (limit 80) over 1,114 reads
+# Known failure: 99.9th percentile 93.6 cycles over an idle 40.8 (limit 80) over 1,141 reads, because a RD that waits out a REFsb of its bank meets a write batch
 direct_lat_hot_garnet_XFAIL := 1
 
 TOP_TESTS += switched_lat_hot_quartz
 switched_lat_hot_quartz_BUILD := switched
 switched_lat_hot_quartz_ARGS  := $(LAT_HOT_ARGS) +verilator+seed+7101 $(TOP_RUN)
-# Known failure: a WR 12 clocks after a RD of the other rank breaks tRTW of 14; past that check the figures were within limits (+76.8 and +78.0 over 1,126 reads)
-switched_lat_hot_quartz_XFAIL := 1
 
 # ---- Background clear ----
 TOP_TESTS += direct_clear_idle

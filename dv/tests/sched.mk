@@ -102,11 +102,7 @@ switched_seq_bandwidth_all_ARGS  := +test=seq_bandwidth +verilator+seed+4404 $(T
 TOP_TESTS += direct_rank_turnaround
 direct_rank_turnaround_BUILD := direct
 direct_rank_turnaround_ARGS  := +test=rank_turnaround +verilator+seed+4501 $(TOP_RUN)
-# Known failure: a WR to rank 1 issues 12 DRAM clocks after a RD to rank 0 on subchannel 0, inside tRTW of 14, and the DDR5 model stops the run
-direct_rank_turnaround_XFAIL := 1
 
 TOP_TESTS += switched_rank_turnaround
 switched_rank_turnaround_BUILD := switched
 switched_rank_turnaround_ARGS  := +test=rank_turnaround +verilator+seed+4502 $(TOP_RUN)
-# Known failure: a WR to rank 0 issues 12 DRAM clocks after a RD to rank 1 on subchannel 0, inside tRTW of 14, and the DDR5 model stops the run
-switched_rank_turnaround_XFAIL := 1
