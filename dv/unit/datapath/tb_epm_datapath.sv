@@ -365,7 +365,9 @@ module tb_epm_datapath;
       first = t + longint'(timing.cl);
     end else begin
       if (t - last_wr_bg[rank][group] < longint'(timing.t_ccd_l_wr)) return 1'b0;
-      if (t - last_rd_rank[rank] < longint'(timing.t_rtw)) return 1'b0;
+      foreach (last_rd_rank[read_rank]) begin
+        if (t - last_rd_rank[read_rank] < longint'(timing.t_rtw)) return 1'b0;
+      end
       for (int other = 0; other < BANK_GROUPS; other++) begin
         if (other != group && t - last_wr_bg[rank][other] < longint'(timing.t_ccd_s)) return 1'b0;
       end

@@ -94,17 +94,17 @@ level. Unit tests exist for every unit.
 
 | Feature | State |
 |---|---|
-| Host ports, both builds | Credits per host and class, each counter adding its events in the cycle after they occur, 128 tags per host, message checks, gray-coded crossings with a flush handshake that holds the other side stopped (stores over 4,096 bits in a dual-clock RAM wrapper), response buffer and response credits. Tested at the top level (`direct_tags_all`, `switched_tags_all`, `direct_credits_all`, `switched_credits_all`, `direct_malformed`, `switched_malformed_*`) |
+| Host ports, both builds | Credits per host and class, each counter adding its events in the cycle after they occur, a count of the credits each host holds kept on the host clock so that a message sent without a credit is dropped, 128 tags per host, message checks, gray-coded crossings with a flush handshake that holds the other side stopped (stores over 4,096 bits in a dual-clock RAM wrapper), response buffer and response credits. Tested at the top level (`direct_tags_all`, `switched_tags_all`, `direct_credits_all`, `switched_credits_all`, `direct_credit_overrun`, `switched_credit_overrun`, `direct_malformed`, `switched_malformed_*`) |
 | Switched ingress pool | One free list of 64 slots shared by both lanes. Tested at the top level (`switched_pool_lane0`, `switched_pool_lane1`, `switched_pool_spread`) |
 | Address decode | Eight ranges per host, 512 extents, 256-byte interleave, the bank group directly above the subchannel bits with an XOR hash on row bits, two stages, with the range match in stage 1 and the extent entry and clear-map bits read in stage 2 from registered stage-1 fields. Tested at the top level, and the testbench takes every DRAM field from the specification's map function |
 | Extents | Add, Release with epoch drain, Reassign, dirty bit, four clear slots, a background clear that walks one region at a time in ascending order, four demand walks, zero fill, parked writes to uncleared regions with a specified longest wait, an update port that forwards table writes to every registered reader, and a stale mark for a request read in the cycle of an epoch flip, and the zero writes of a clear stopped by a Release or Reassign ranked at 2 until admitted. Tested at the top level (`direct_extent*`, `switched_extent_clear`, `switched_extent_traffic_jade`, `*_corner_release_reads`, `*_release_stalled`, `direct_corner_release_held`, `*_corner_clear_slots`, `direct_extent_restart`, `direct_held_write_*`, `direct_clear_demand_starved`, `*_sched_park_wait*`). Same-cycle races are tested in the unit tests `decode_clear_race` and `decode_release_race` |
 | Ingress QoS | Pools, per-host queues per class, token buckets, cap mode, latency class first, admission stage A over registered request vectors with every eligibility term computed a cycle ahead, a pool-read stage and stage B of their own, the empty bypass, reservations, background clear on idle capacity plus a minimum rate, load hints. Tested at the top level (`direct_qos_tokens`, `switched_qos_tokens`, `direct_qos_token_drop` (the token level against a reference bucket across a port reset and a Release), `direct_qos_commit`, `switched_qos_commit`, `*_shadow_commit`, `direct_clear_*`, `*_load_hint`, `*_load_hint_tracker`), and every response's load hint is checked against bounds taken from the ports and the specification's crossing figures |
 | Tracker | 256 entries, a request register between admission stage B and allocation, write-after-write, read-after-write forwarding, write-after-read vector, stage-B recheck of owner and stale mark through registered table reads, a read return looked up a cycle ahead from the data path's early entry index, one response per entry, port generations. Tested at the top level through every test's scoreboard (`direct_same_line`, `direct_random_*`, `direct_model_t1` to `t7`), and in the unit tests `tracker` and `datapath_late_line` |
-| Scheduler and timing | Two-cycle selection against a pick table folded one cycle ahead, registered policy inputs and a command register ahead of the PHY slot packing, every listed DDR5 timing, one bus direction per subchannel (read mode and write mode, hazard-held writes out of the watermark count, batches for urgent requests of the other direction), age caps, a learned page timeout with a timer PRE. Tested at the top level (`*_sched_aged_read`, `*_sched_aged_write`, `*_sched_hazard_writes`, `*_sched_lat_release`, `*_sched_release_write_mode`, `*_sched_reassign_write_mode`, `direct_sched_move_same_line`, `direct_corner_sched_age*`, `direct_corner_sched_drain`, `direct_corner_page_close`, `direct_page_*`, `direct_corner_history_*`), in the unit tests `sched`, `sched_aged_turnaround`, `sched_direction_hazard`, `sched_direction_lat_stream`, `sched_write_rate`, `sched_queue_aged` and `sched_issue_bound` (the issue bound of section 12.4 as assertions), and the bound on each mode is proved in `make formal` (`sched_dir`) |
+| Scheduler and timing | Two-cycle selection against a pick table folded one cycle ahead, registered policy inputs and a command register ahead of the PHY slot packing, every listed DDR5 timing, one bus direction per subchannel (read mode and write mode, hazard-held writes out of the watermark count, batches for urgent requests of the other direction), age caps, a learned page timeout with a timer PRE. Tested at the top level (`*_sched_aged_read`, `*_sched_aged_write`, `*_rank_turnaround`, `*_sched_hazard_writes`, `*_sched_lat_release`, `*_sched_release_write_mode`, `*_sched_reassign_write_mode`, `direct_sched_move_same_line`, `direct_corner_sched_age*`, `direct_corner_sched_drain`, `direct_corner_page_close`, `direct_page_*`, `direct_corner_history_*`), in the unit tests `sched`, `sched_rank_turnaround`, `sched_latency_hot`, `sched_aged_turnaround`, `sched_direction_hazard`, `sched_direction_lat_stream`, `sched_write_rate`, `sched_queue_aged` and `sched_issue_bound` (the issue bound of section 12.4 as assertions), and the bound on each mode is proved in `make formal` (`sched_dir`) |
 | Refresh | All-bank and same-bank modes, postponement, urgency, temperature rate, steering away from banks with a waiting latency-class read, firmware command queue, and a least `T_REFI` for the owed limit given in the specification. Tested at the top level (`direct_corner_refresh_*`, `direct_corner_fwq_traffic`, `direct_fwq_queue`) |
 | Data path | Write and read buffers, (40,32) SEC-DED per beat with the columns given in the specification, correction stage, poison, forward copies, an early entry index taken from registers a cycle ahead of each burst and a late-line flag, each ECC report tied to the read that took the line. Unit tests `datapath`, `datapath_late_line`, `secded` (every single-bit syndrome against the specification's table) |
 | Scrub and error log | Patrol walker over owned lines only with the interval counted from each read's hand-off, scrub detection counters, saturating counters, first-error capture, interrupt causes, and a specified outcome when the scrubber and a host reach one uncorrectable line together. Tested at the top level (`*_scrub_owned`, `*_scrub_collide`, `direct_scrub_host_cycle`, `direct_model_t5`, `direct_model_e2`, `direct_corner_error_log`, `direct_errlog_clear`, `*_errlog_syndrome`, `direct_errlog_saturate`, `*_access_admission`, `direct_scrub_interval`) and in the unit test `scrub_walk` |
-| Registers | APB slave, shadowed ranges and QoS with commit, latency histograms per lane with two bins a RAM line and a second copy that APB reads, so no sample is lost to a register read. Tested at the top level (`direct_regs`, `switched_regs`, `*_shadow_commit`, `direct_qos_commit`, `direct_histogram`, `switched_histogram`, `*_hist_stream`) |
+| Registers | APB slave, shadowed ranges and QoS with commit, latency histograms per lane with two bins a RAM line and a second copy that APB reads, so no sample is lost to a register read. Tested at the top level (`direct_regs`, `switched_regs`, `*_regs_unlisted_bits` (every register's unlisted bits and APB wait states), `*_shadow_commit`, `direct_qos_commit`, `direct_histogram`, `switched_histogram`, `*_hist_stream`) |
 | Resets | Core reset and each host-port reset alone in mid-traffic, each followed by an access in the first cycle after it ends, two resets of one port close together, resets during an extent command, and a core reset overlapping a host-port reset. Tested at the top level in both builds (`*_corner_reset_each`, `*_corner_reset_twice`, `*_corner_reset_extent_core`, `*_corner_reset_extent_host`, `*_corner_reset_overlap`, `direct_reset_core`, `switched_corner_reset_core`), and mixed with extent commands, scrub and the temperature flag under random traffic in the stress tests `direct_stress_flint` and `switched_stress_slate` |
 
 ## Measured results
@@ -182,7 +182,7 @@ marks of three tests that passed in it (`switched_latency`, `direct_edge_bypass_
 | `make test` | 218 tests: 213 passed (three of them then marked as known failures, reported XPASS), 5 known failures (`sched_latency`, `direct_bandwidth`, `direct_lat_load_all_bank`, `switched_lat_load_all_bank`, `direct_clear_idle`), none failed. 1,717 s and 5,615 CPU-s |
 | `make elab` | No latch, loop, undriven or multiply driven net in either build. 225 s beside the tests |
 | `make coverage` | Verilator line and branch points of `rtl/`, from the data of every passing run of `make test`: lines 760 of 762 (99.7%), branches 1,186 of 1,196 (99.2%), no exclusions. Cover points: 50 of 50 hit. 8 s |
-| `make formal` | Eight proofs pass, and a time-out or undecided proof fails the target. Unbounded: `age_matrix` (4 entries), `sched_dir` and `refresh` in all-bank mode. Bounded: `refresh` in same-bank mode at depth 50, `tracker` (one partition at full size, two lines) at depth 13 with a cover task, `tracker_fill` (one partition at 4 entries) at depth 16 with a cover task, `sched_queue` at depth 12, `cdc_fifo` in both directions at depth 80, and `extent_mgr` at depth 13. 460 s and 381 CPU-s beside the tests |
+| `make formal` | Eight proofs pass, and a time-out or undecided proof fails the target. Unbounded: `age_matrix` (4 entries), `sched_dir` and `refresh` in all-bank mode. Bounded: `refresh` in same-bank mode at depth 50, `tracker` (one partition at full size, two lines) at depth 13 with a cover task, `tracker_fill` (one partition at 4 entries) at depth 16 with a cover task, `sched_queue` at depth 12, `cdc_fifo` in both directions at depth 80 with a cover task (no flush that drops stored words is reached, see the known issues), and `extent_mgr` at depth 13. 460 s and 381 CPU-s beside the tests |
 | `make mutants` | 33 rows, 30 live (M05, M16 and M30 lost their lines in rewrites). 25 killed, 3 proved equivalent (M18, M22, M25), M19 and M21 survived and are waived, none else survived. 473 s, 24.1 CPU-minutes |
 | `make model` | All five checks pass (`make model`, run outside CI on this tree's decoder RTL), with the extent model holding the stage B registered reads and the clear engine's demand register |
 
@@ -246,6 +246,61 @@ weakness found while building the block. A release needs every one of them close
   subchannel, every other cause under 1.3%. Neither cause was fixed, and queues per
   host, class and subchannel were not built. The scheduler unit alone reaches 81.4%
   with same-bank refresh (`sched_bandwidth`).
+- The latency-class 99.9th percentile is missed with same-bank refresh at the doubled
+  rate of the temperature flag in `direct_lat_hot_garnet` (known failure): 93.6
+  cycles over an idle of 40.8 (limit 80), longest 108.0, over 1,141 reads with
+  every host on bank index 0 of both ranks. The scheduler unit's `sched_latency_hot`
+  (known failure) gives 97 and a longest of 102 over its idle. A REFsb of the read's
+  bank index issues just after the read arrives, the read's ACT follows tRFCsb
+  later, and by then the read batch has expired, so writes hold the bus and the RD
+  waits for the write-to-read turnaround. A read batch can also fill with RDs of the
+  other rank while the latency read waits out tWTR, and the refresh engine tracks
+  only the latest REFsb of a rank. The figure was 80.4 before the tRTW mend, which
+  lengthened read-to-write turnarounds across ranks. Four changes were tried in the
+  scheduler and refresh engine. The best, which counts tRFCsb + tRCD per rank and
+  ends a read or write batch ahead of the RD, gave 76 to 77 in `sched_latency_hot`
+  and passed the top-level latency tests, but raised `sched_latency_same_bank` with
+  the flag from 77 to 83 and changed the mode rules of section 12.4, so it was not
+  taken. `switched_lat_hot_quartz` passes (75.6 and 79.2 over 1,120 reads).
+- `sched_latency_same_bank` depends on its seed: with the flag it gives 77, 78, 86
+  and 77 cycles over idle on seeds 1, 2, 3 and 6, and 99 on seed 4, set by two
+  latency reads to one bank behind a REFsb, the second of which waits tRC. With four
+  latency-class reads in flight on one subchannel, bank index 0 is always waited on,
+  its refresh becomes urgent and reads reach about 170 cycles over idle. The
+  specification does not bound the number of latency-class reads in flight for its
+  targets. Both were seen in scheduler unit runs outside `make test`.
+- The idle figure of the latency-class tests is taken from reads to a rank that no
+  zero write or other request has reached for 150 cycles, because the clear of the
+  test's extents runs for millions of cycles, so a block with no zero write in flight
+  anywhere is not reached in the test's time.
+- The bandwidth tests (`direct_bandwidth`, `direct_bandwidth_mixed`) draw each host's
+  lines at random over its own regions, hosts 0 and 2 over regions 0 to 7 (rank 0)
+  and hosts 1 and 3 over regions 8 to 15 (rank 1), so only the four hosts together
+  reach every bank, where section 11 draws each request's line over every bank.
+- A `COMMIT` that lowers `DEPTH` takes effect for stage A grants at `c + 3`, a cycle
+  after the other QoS settings (section 12.1 gives one cycle for all), because the
+  bucket registers its depth before its look-ahead. A bandwidth-class read that takes
+  the empty bypass in cycle `c + 2` of such a commit spends its line at `c + 3`, when
+  the bucket already shows the host out of profile, so the assertion
+  `a_spend_in_profile` of the token bucket fails on legal traffic. The spend is
+  clamped at zero, so no data is wrong. This was found by a unit-level probe of the
+  registers, one decoder and the QoS unit, which is not a committed test.
+  `RSV_READ`, `RSV_WRITE` and the minimum rates are plain RW registers, not
+  shadowed, and take effect two and three cycles after their write.
+- The crossing FIFO proof (`cdc_fifo`) holds no-overwrite, pop order, held words,
+  pop data and a stored word shown within six read cycles, at depth 80 in each
+  direction, and a cover task reaches a push, a pop, a full FIFO and a flush. At
+  that depth each side carries traffic for about nine of its cycles after the flush
+  that follows reset, so the proof never reaches a flush that drops stored words,
+  which is the one exception of no-overwrite. That case and everything after it are
+  checked only by the concurrent forms in simulation. A cover of such a flush at 160
+  steps had no result after 42 minutes, and deeper bounded checks are not
+  affordable, since step 79 alone takes 14 s. The proof runs at 2 bits and 4 words,
+  and the RAM-backed variant is checked only in simulation.
+- No test sends a message in exactly the host cycle in which its credit is
+  presented. The DDR5 model follows refresh from the testbench's setting, not from
+  `CTRL.ENABLE`, so a test that holds the block disabled past about 9,360 core
+  cycles must tell the model that refresh is off.
 - The latency-class bounds are missed with all-bank refresh, in both builds
   (+172.8 and +176.4 at the 99.9th percentile), after two attempts. An all-bank
   refresh blocks its rank for tRFC (177 core cycles), which alone is over the
