@@ -24,7 +24,7 @@ switched_latency_zero_write_ARGS  := +test=latency_zero_write +verilator+seed+77
 TOP_TESTS += direct_bandwidth
 direct_bandwidth_BUILD := direct
 direct_bandwidth_ARGS  := +test=bandwidth +bw_window=24000 +verilator+seed+8808 $(TOP_RUN)
-# Known failure: reads reach 76.3% of peak over 24,000 cycles, under the specification's 80%
+# Known failure: reads reach 76.2% of peak over 24,000 cycles, under the specification's 80%
 direct_bandwidth_XFAIL := 1
 
 TOP_TESTS += direct_bandwidth_mixed
@@ -39,7 +39,7 @@ direct_lat_load_same_bank_ARGS  := +test=lat_load +verilator+seed+6101 $(TOP_RUN
 TOP_TESTS += direct_lat_load_all_bank
 direct_lat_load_all_bank_BUILD := direct
 direct_lat_load_all_bank_ARGS  := +test=lat_load +lat_refresh=all +verilator+seed+6102 $(TOP_RUN)
-# Known failure: 99.9th percentile 170.4 cycles over idle, over the specification's 80, because tRFC alone is 177 cycles
+# Known failure: 99.9th percentile 174.0 cycles over idle, over the specification's 80, because tRFC alone is 177 cycles
 direct_lat_load_all_bank_XFAIL := 1
 
 TOP_TESTS += direct_lat_load_hot
@@ -53,7 +53,7 @@ switched_lat_load_same_bank_ARGS  := +test=lat_load +verilator+seed+6201 $(TOP_R
 TOP_TESTS += switched_lat_load_all_bank
 switched_lat_load_all_bank_BUILD := switched
 switched_lat_load_all_bank_ARGS  := +test=lat_load +lat_refresh=all +verilator+seed+6202 $(TOP_RUN)
-# Known failure: 99.9th percentile 175.2 cycles over idle, over the specification's 80, because tRFC alone is 177 cycles
+# Known failure: 99.9th percentile 172.8 cycles over idle, over the specification's 80, because tRFC alone is 177 cycles
 switched_lat_load_all_bank_XFAIL := 1
 
 # ---- Latency class under load with the temperature flag, 1,000 reads or more ----
@@ -75,7 +75,7 @@ switched_lat_hot_quartz_ARGS  := $(LAT_HOT_ARGS) +verilator+seed+7101 $(TOP_RUN)
 TOP_TESTS += direct_clear_idle
 direct_clear_idle_BUILD := direct
 direct_clear_idle_ARGS  := +test=clear_rate +clear_idle=1 +clear_window=4096 +verilator+seed+5300 $(TOP_RUN)
-# Known failure: the clear makes 0.867 zero writes per cycle on an idle block, under 90% of the full rate
+# Known failure: the clear makes 0.880 zero writes per cycle on an idle block, under 90% of the full rate
 direct_clear_idle_XFAIL := 1
 
 TOP_TESTS += direct_clear_starved

@@ -112,26 +112,30 @@ level. Unit tests exist for every unit.
 The table below gives each target of the specification against the figure measured
 on the testbench's DDR5 model, with the test that measured it. Every test runs under
 `make test`, and the figures are from the last run of `.ci/run` described below.
-Latency-class figures are core cycles over the idle figure of the same run.
+Latency-class figures are core cycles over the idle figure of the same run, taken by
+the rule of section 11 of the specification as the longest request-to-response time
+over clock phases of a closed-bank read on a quiet rank, 40.80 cycles in every run.
 
 | Target | Limit | Measured | Measured by |
 |---|---|---|---|
-| Idle controller-added read latency | 22 core cycles | Worst 19.42 cycles direct and 20.50 switched over 32 samples each, every sample sent to a rank and closed bank that nothing else touched for 150 cycles (0 and 1 attempts taken again after meeting a write or an open bank, 4 and 6 after a refresh) | `direct_latency`, `switched_latency` |
-| Random-read bandwidth, refresh on | 80% of peak | 76.4% of peak (1.528 lines per cycle) over 24,000 cycles | `direct_bandwidth` (known failure) |
-| Two-to-one read-write bandwidth, refresh on | 70% of peak | 70.6% of peak (1.413 lines per cycle) over 24,000 cycles | `direct_bandwidth_mixed` |
-| Latency class, 3 noisy ports, same-bank refresh | idle + 80 (99.9th pct.), idle + 200 (max) | +74.4 and +74.4 over an idle 43.2 | `direct_lat_load_same_bank` |
-| Latency class, 3 noisy ports, same-bank, temperature flag | same | +74.4 and +75.6 over an idle 43.2 | `direct_lat_load_hot` |
-| Latency class, 3 noisy ports, all-bank refresh | same | +172.8 and +175.2 over an idle 43.2 | `direct_lat_load_all_bank` (known failure) |
-| Latency class, 15 noisy hosts, same-bank refresh | same | +78.0 and +79.2 over an idle 43.2 | `switched_lat_load_same_bank` |
-| Latency class, 15 noisy hosts, all-bank refresh | same | +176.4 and +178.8 over an idle 43.2 | `switched_lat_load_all_bank` (known failure) |
+| Idle controller-added read latency | 22 core cycles | Worst 19.42 cycles direct and 19.55 switched over 32 samples each, every sample sent to a rank and closed bank that nothing else touched for 150 cycles (0 and 1 attempts taken again after meeting a write or an open bank, 4 and 6 after a refresh) | `direct_latency`, `switched_latency` |
+| Random-read bandwidth, same-bank refresh on | 80% of peak | 76.2% of peak (1.524 lines per cycle). Hosts 0 to 3, hosts 0 and 2 on regions 0 to 7 and hosts 1 and 3 on regions 8 to 15 of their own extents, `MIN_RATE` 0, 24,000 cycles after 3,000 cycles of warm-up | `direct_bandwidth` (known failure) |
+| Two-to-one read-write bandwidth, same-bank refresh on | 70% of peak | 70.6% of peak (1.411 lines per cycle), same hosts, regions and window | `direct_bandwidth_mixed` |
+| Latency class, 3 noisy ports, same-bank refresh | idle + 80 (99.9th pct.), idle + 200 (max) | +75.6 and +76.8 over 2,007 reads | `direct_lat_load_same_bank` |
+| Latency class, 3 noisy ports, same-bank, temperature flag | same | +78.0 and +79.2 over 2,005 reads | `direct_lat_load_hot` |
+| Latency class, 3 noisy ports, same-bank, temperature flag, every host on bank index 0 of both ranks | same | +93.6 and +108.0 over 1,141 reads | `direct_lat_hot_garnet` (known failure) |
+| Latency class, 3 noisy ports, all-bank refresh | same | +174.0 and +176.4 over 2,007 reads | `direct_lat_load_all_bank` (known failure) |
+| Latency class, 15 noisy hosts, same-bank refresh | same | +76.8 and +78.0 over 2,003 reads | `switched_lat_load_same_bank` |
+| Latency class, 15 noisy hosts, same-bank, temperature flag, every host on bank index 0 of both ranks | same | +75.6 and +79.2 over 1,120 reads | `switched_lat_hot_quartz` |
+| Latency class, 15 noisy hosts, all-bank refresh | same | +172.8 and +174.0 over 2,003 reads | `switched_lat_load_all_bank` (known failure) |
 | Background clear on an idle block | 90% of one zero write a cycle | 0.880 a cycle | `direct_clear_idle` (known failure) |
 | Background clear under saturating reads, minimum rate 0 | no progress | 0 zero writes in 4,096 cycles | `direct_clear_starved` |
-| Background clear under saturating reads, minimum rate 128 per 1,024 cycles | within 10% | 507 of 512 expected | `direct_clear_rate` |
-| Aged read against a write stream to other bank groups (section 12.4) | `16 + RD_AGE_CAP + T_AGE + T_DIR`, 199 cycles here | RD at most 93.6 cycles after the message direct, 93.1 switched | `*_sched_aged_read` |
-| Aged write against a read stream | same, 199 cycles | WR at most 89.4 cycles after the message direct, 88.5 switched | `*_sched_aged_write` |
-| Row-miss read behind a row-hit stream, refresh off | 263 cycles | 166.5 cycles | `direct_corner_sched_age` |
-| Read meeting a background zero write to its bank (section 12.2) | `T_ZW`, 64 cycles at the reset timings | 58.07 cycles direct and 57.82 switched over 16 samples each | `direct_latency_zero_write`, `switched_latency_zero_write` |
-| Parked write on an uncleared region while three hosts load the block (section 3.3) | 4,134 cycles from the message | 2,227 cycles at 50.8% of peak | `direct_sched_park_wait` |
+| Background clear under saturating reads, minimum rate 128 per 1,024 cycles | within 10% | 511 of 512 expected | `direct_clear_rate` |
+| Aged read against a write stream to other bank groups (section 12.4) | `16 + RD_AGE_CAP + T_AGE + T_DIR`, 199 cycles here | RD at most 92.8 cycles after the message direct, 91.9 switched | `*_sched_aged_read` |
+| Aged write against a read stream | same, 199 cycles | WR at most 83.9 cycles after the message direct, 91.1 switched | `*_sched_aged_write` |
+| Row-miss read behind a row-hit stream, refresh off | 263 cycles | 179.9 cycles | `direct_corner_sched_age` |
+| Read meeting a background zero write to its bank (section 12.2) | `T_ZW`, 64 cycles at the reset timings | 58.07 cycles direct and 57.95 switched over 16 samples each | `direct_latency_zero_write`, `switched_latency_zero_write` |
+| Parked write on an uncleared region while three hosts load the block (section 3.3) | 4,134 cycles from the message | 2,204 cycles at 51.9% of peak | `direct_sched_park_wait` |
 
 The specification sets no target for sequential reads, so the figures below are
 printed only. The host lanes carry at most 0.83 lines a cycle each.
@@ -139,9 +143,9 @@ printed only. The host lanes carry at most 0.83 lines a cycle each.
 | Stream | Measured | Measured by |
 |---|---|---|
 | One host, direct | 0.829 lines a cycle, 41.5% of peak | `direct_seq_bandwidth_one` |
-| Four hosts, direct | 1.202 lines a cycle, 60.1% of peak | `direct_seq_bandwidth_all` |
-| One host, switched | 0.550 lines a cycle, 27.5% of peak | `switched_seq_bandwidth_one` |
-| Four hosts, switched | 1.173 lines a cycle, 58.7% of peak | `switched_seq_bandwidth_all` |
+| Four hosts, direct | 1.198 lines a cycle, 59.9% of peak | `direct_seq_bandwidth_all` |
+| One host, switched | 0.598 lines a cycle, 29.9% of peak | `switched_seq_bandwidth_one` |
+| Four hosts, switched | 1.179 lines a cycle, 59.0% of peak | `switched_seq_bandwidth_all` |
 
 Pre-layout synthesis at the slow corner (`make synth`, one run per unit, through
 `make -f syn/syn.mk synth/<build>/<unit>`) gave the figures below, each on the RTL
@@ -239,7 +243,7 @@ weakness found while building the block. A release needs every one of them close
   read batch only for an urgent write that no refresh holds, kept 79 and 78 in the
   unit tests but was not run at the top level and conflicts with the direction
   property that an urgent write waits at most one read batch, so it was not taken.
-- Random-read bandwidth misses the specification's 80% target at 76.4% of peak
+- Random-read bandwidth misses the specification's 80% target at 76.2% of peak
   (`direct_bandwidth`, known failure), after two attempts. The probe's table in the
   test's log gives the idle column slots: about 10% of cycles to the pick pipeline
   (a candidate not issued) and 10% to 13% to tRCD of a queued row hit on each
@@ -302,7 +306,7 @@ weakness found while building the block. A release needs every one of them close
   `CTRL.ENABLE`, so a test that holds the block disabled past about 9,360 core
   cycles must tell the model that refresh is off.
 - The latency-class bounds are missed with all-bank refresh, in both builds
-  (+172.8 and +176.4 at the 99.9th percentile), after two attempts. An all-bank
+  (+174.0 direct and +172.8 switched at the 99.9th percentile), after two attempts. An all-bank
   refresh blocks its rank for tRFC (177 core cycles), which alone is over the
   80-cycle allowance. `sched_latency` misses in the all-bank modes as well.
 - The background clear makes 0.880 zero writes a cycle on an idle block
