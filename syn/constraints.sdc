@@ -275,9 +275,15 @@ if {[llength $core_inputs] > 0} {
   set_min_delay -ignore_clock_latency -from $core_inputs -to $core_clock [expr {-$input_min}]
 }
 
+# Core-clock outputs leave out the unit's own clock insertion delay for the
+# same reason, because the register that takes an output sits on the same
+# tree. Counting it added about 230 ps to every register-to-output path of
+# the PHY interface after clock tree synthesis.
+set core_outputs  {}
 set output_groups [dict create]
 foreach port [all_outputs] {
   if {![info exists constrained([get_full_name $port])]} {
+    lappend core_outputs $port
     dict lappend output_groups [port_arrival $port] $port
   }
 }
@@ -285,6 +291,10 @@ dict for {share ports} $output_groups {
   set_output_delay -clock core_clk -max [expr {(1.0 - $share) * $core_period}] $ports
   set_output_delay -clock core_clk -min $output_min $ports
   set_load $port_load $ports
+}
+if {[llength $core_outputs] > 0} {
+  set_max_delay -ignore_clock_latency -from [get_clocks core_clk] -to $core_outputs $core_period
+  set_min_delay -ignore_clock_latency -from [get_clocks core_clk] -to $core_outputs 0
 }
 
 # ---- Resets before placement ----
