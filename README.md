@@ -148,30 +148,40 @@ printed only. The host lanes carry at most 0.83 lines a cycle each.
 | Four hosts, switched | 1.179 lines a cycle, 59.0% of peak | `switched_seq_bandwidth_all` |
 
 Pre-layout synthesis at the slow corner (`make synth`, one run per unit, through
-`make -f syn/syn.mk synth/<build>/<unit>`) gave the figures below, each on the RTL
-named in its row. Core-clock inputs and outputs of a unit carry their 30% budget as
-a maximum and minimum delay at the port. The switched QoS has not been synthesized
-on this tree.
+`make -f syn/syn.mk synth/<build>/<unit>`) gave the figures below. Every core-clock
+port of a unit carries an arrival time, a share of the core period set per module
+and port in `syn/constraints.sdc`. The driving unit must deliver the signal by its
+arrival and the receiving unit has the rest of the period, so the two sides of a
+port between units sum to one period and a path through a unit gets the difference
+of its output and input arrivals. Outputs taken straight from a register arrive at
+20%, the APB and PHY ports keep 30% for the logic outside the block, and the ports
+of a few through paths have arrivals of their own. The RTL of every row is that of
+commit 6bd72a9. The host port, register block and scheduler have changed since
+(the credit count on the host clock, the register field mend and the tRTW entry of
+the gap table, which the bank timing reads too) and were not synthesized again. The
+switched tracker, host port and QoS were not synthesized under these budgets.
 
-| Unit (build) | Cells | Area (um2) | Worst setup slack | Worst path | RTL |
-|---|---|---|---|---|---|
-| host_port (direct) | 51,370 (33 macros) | 10,950 | core +31 ps, host +22 ps | `i_line[514]` through the response bypass to the response crossing's write pointer (core). The host path ran from a crossing slot to `o_req_credit`, which the SDC's slot pattern no longer matched; with the pattern corrected the same netlist gives host +1,276 ps. Hold at the fast corner misses by 2 ps at the crossing macros' data pins (pre-layout, no hold repair) | earlier tree, before the response pick and RAM wrapper changes, SDC before the slot pattern fix |
-| host_port (switched), by module | 331,321 (74 macros) | not recorded | core -286 ps, host +1,152 ps | `u_tags/take_short_r` through the pending view, the lane's tag pick and the category pick to the response buffer arbiter's mask register, and the loop from the credit unit's take count through the line pick back to it (-286 ps). Core input to register +25 ps, register to output +592 ps. Hold misses by 2 ps before layout | this tree |
-| decode (direct) | 45,880 | 4,233 | +275 ps | `i_msg[538]` to the stage-1 extent register | this tree |
-| decode (switched) | 59,760 | 5,439 | +46 ps | `i_msg[562]` to the stage-1 extent register | this tree |
-| extent_mgr (direct), by module | 159,920 | 20,846 | +170 ps | a clear engine register to `o_update[54]`, 22 cells, with the admission report of the zero writes registered (input to output +241 ps from `i_epoch_idle[0]` to `o_update[40]`, input to register +306 ps, register to register +358 ps) | this tree |
-| qos (direct) | 131,961 | 20,095 | +39 ps | `i_lane_flush[2]` to a request unit's ask register (register to register +101 ps, register to output +429 ps, input to output +357 ps), with the bypass beside the background clear | this tree |
-| tracker (direct), by module | 222,231 | 25,493 | +135 ps | `i_dp_line_valid[0]` to `o_line[1000]`, 15 levels (input to register +215 ps, register to register +621 ps) | this tree |
-| tracker (switched), by module | 212,710 | 24,447 | +167 ps | `i_dp_line_valid[2]` to `o_line[1000]`, 13 levels (input to register +207 ps, register to register +658 ps) | this tree |
-| sched (direct) | 144,586 | 16,074 | -184 ps | `i_ref_req[1]` through the first-stage picks to the write queue's column candidate. `o_row_cmd` misses its 30% output budget by 122 ps; register to register +207 ps | this tree without the watermark compare's widening, which is the same logic at full size |
-| bank_timing (direct) | 100,925 | 12,563 | -2 ps | `i_timing[56]` to the register of gaps derived from the timings (register to register +202 ps, register to output +1,064 ps) | this tree |
-| phy_if (direct) | 26,802 | 3,631 | +571 ps | `i_timing[24]` to the write queue's slot register (register to register +906 ps, register to output +1,036 ps) | this tree without the `o_rd_next` output |
-| datapath (direct) | 23,975 (24 macros) | 5,377 | +107 ps | `i_rd_burst[105]` to the read buffer macro; no input reaches an output in the same cycle | this tree |
-| regs (direct) | 49,833 | 6,212 | +176 ps | `i_paddr[6]` to `o_pslverr`, 12 levels (input to register +506 ps, register to register +921 ps) | this tree |
-| regs (switched) | 79,685 (4 macros) | 11,542 | +157 ps | `i_paddr[5]` to `o_pslverr`, 11 levels (input to register +464 ps, register to register +859 ps). Hold at the fast corner misses by 2 ps at the histogram RAM macros' address pins (pre-layout, no hold repair) | this tree |
-| scrub (direct) | 6,964 | 890 | +341 ps | `i_cfg[0]` to the `o_scrub_req` register, 18 levels (register to register +722 ps). No input reaches an output in the same cycle | this tree |
-| scrub (switched) | 6,136 | 812 | +424 ps | `i_cfg[2]` to the `o_scrub_req` register, 16 levels (register to register +832 ps). No input reaches an output in the same cycle | this tree |
-| refresh (direct) | 4,434 | 587 | +160 ps | `i_cfg[0]` to `o_ref_keep`, 12 levels (input to register +602 ps, register to register +791 ps) | this tree |
+| Unit (build) | Cells | Area (um2) | Worst setup slack | Worst path |
+|---|---|---|---|---|
+| host_port (direct) | 51,778 (33 macros) | 10,981 | core -526 ps, host +1,018 ps | `i_line[514]` to the response crossing's write pointer; `o_line_ready` misses its 20% arrival by 239 ps from the response buffer's free slots |
+| decode (direct) | 45,880 | 4,233 | +193 ps | `o_req[23]`, register to port |
+| decode (switched) | 59,760 | 5,439 | +193 ps | `o_err_report[42]`, register to port |
+| extent_mgr (direct), by module | 159,920 | 20,846 | +149 ps | a clear slot state register to `o_clear_active[1]` |
+| qos (direct) | 131,961 | 20,095 | +62 ps | `i_trk_retire[19]` to the budget unit's retire count |
+| tracker (direct), by module | 222,231 | 25,493 | -796 ps | `i_col_issue[20]` to `o_sched_alloc[110]` through the unit. Also `i_dp_line_valid[0]` to `o_dp_line_ready[1]` -257 ps, `i_adm_req` to `o_wb_write` -134 ps, `i_col_issue[7]` to a partition's write pins -249 ps |
+| sched (direct) | 144,341 | 16,104 | -122 ps | `i_alloc[24]` to the read queue's ACT-ready register; `o_ref_done` -73 ps |
+| bank_timing (direct) | 100,925 | 12,563 | +165 ps | `i_timing[56]` to the register of derived gaps |
+| refresh (direct) | 4,434 | 587 | +128 ps | `i_ref_done` to the owed count |
+| phy_if (direct) | 27,030 | 3,652 | +203 ps | `i_col_cmd[0]` to the column command register |
+| datapath (direct) | 24,360 (24 macros) | 5,416 | +192 ps | `o_fwd_done[5]`, register to port |
+| scrub (direct) | 6,964 | 890 | +137 ps | a state register to `o_scrub_valid` |
+| scrub (switched) | 6,136 | 812 | +141 ps | a state register to `o_scrub_valid` |
+| regs (direct) | 49,833 | 6,212 | +176 ps | `i_paddr[6]` to `o_pslverr` |
+| regs (switched) | 80,414 (4 macros) | 11,576 | +180 ps | `i_paddr[9]` to `o_pslverr`. Hold misses by 2 ps before layout, with no hold repair |
+
+Ten of these rows were timed with `SYN_TIMING_ONLY=1` on netlists synthesized
+earlier on the same day from the same RTL and config, which the budgets do not
+change because synthesis reads only the period. The netlists were not compared.
 
 Other results of the last run of `.ci/run` are below. It ran in a fresh clone with
 an empty HOME, confined to 4 of the machine's 8 cores (`taskset`), on commit
@@ -192,28 +202,27 @@ marks of three tests that passed in it (`switched_latency`, `direct_edge_bypass_
 
 ## Place and route
 
-`make pnr` (ASAP7, stock OpenROAD flow, one config and SDC) completed the layouts
-below, each on the named commit, whose RTL of that unit is the RTL of this tree.
-They ran at low priority beside other builds, so their times are long. The PHY
-interface's first layout at 40% utilization was stopped while routing with 4,016
-violations left in the router's second pass, so its core is drawn at 30%. The data
-path's two earlier layouts were killed by the kernel for lack of memory in detailed
-routing beside other builds, and the third, with more memory free, passed. The
-PHY interface's router peaked at 10.9 GB. Units over 40,000 cells need
-reduced sizes set by parameters, which they do not have yet, and the others do not
-meet timing in `make synth`.
+`make pnr` (ASAP7, stock OpenROAD flow, one config and SDC) gave the layouts below
+under the port arrivals above, each at full size on the named commit, whose RTL of
+that unit is the RTL of this tree. `syn/scripts/pnr_check.py` passed the refresh
+and scrub layouts. The PHY interface was laid out under the first version of the
+arrivals, which still counted the unit's own clock insertion delay on its
+register-to-output paths, and failed setup at the slow corner by 35.5 ps on
+`o_rd_burst[253]`. Under the final SDC its routed netlist times at +179.5 ps setup
+and +73.0 ps hold at the slow corner, +217.0 ps and +36.9 ps at the fast corner, from
+an OpenROAD timing run on its parasitics outside the flow, which is not a flow
+verdict. The data path's layout under the final SDC was stopped in detailed routing
+(768 violations left at 80% of the first pass) to free the machine, and a second
+PHY interface layout was not started. The scrubber's 2,724 pins do not fit along
+the edge of a die at 40% utilization, so its core is drawn at 18%, and the PHY
+interface's core is drawn at 30%, where an earlier layout routed without
+violations.
 
 | Unit (build), size | Commit | Cells | Area (um2) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | Routed nets | DRC | Flow time |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| refresh (direct), full size | b888bc9 | 4,591 | 597 | 41% | +79.2 ps | +102.2 ps | +396.1 ps | +50.6 ps | 4,291 of 4,291 | 0 | 45 min |
-| scrub (direct), full size | 192f46d | 9,927 | 1,102 | 22% | +167.3 ps | +89.6 ps | +668.2 ps | +40.0 ps | 10,961 of 10,961 | 0 | 68 min |
-| datapath (direct), full size | a15effc | 28,966 (24 macros) | 6,226 | 43% | +42.5 ps | +48.3 ps | +597.4 ps | +21.4 ps | 29,063 of 29,063 | 0 | 45 min |
-| phy_if (direct), full size | a15effc | 29,021 | 3,868 | 32% | +176.2 ps | +71.5 ps | +640.4 ps | +32.3 ps | 28,246 of 28,246 | 0 | 78 min |
-
-The scrubber's 2,724 pins do not fit along the edge of a die at 40% utilization,
-so `syn/config.mk` draws its core at 18%. Its first layout at 40% stopped at pin
-placement, and a second one was stopped by the kernel for lack of memory while
-routing beside other builds.
+| refresh (direct), full size | 9f27eed | 4,592 | 598 | 41% | +72.8 ps | +102.5 ps | +255.9 ps | +41.3 ps | 4,292 of 4,292 | 0 | 12 min |
+| scrub (direct), full size | 9f27eed | 9,935 | 1,104 | 22% | +56.3 ps | +87.2 ps | +230.5 ps | +41.6 ps | 10,969 of 10,969 | 0 | 24 min |
+| phy_if (direct), full size | b2fbfa8 | 29,048 | 3,916 | 32% | -35.5 ps | +73.0 ps | +130.0 ps | +36.9 ps | 28,277 of 28,277 | 0 | 87 min |
 
 ## Known issues
 
@@ -315,26 +324,39 @@ weakness found while building the block. A release needs every one of them close
   so the limit is either the 16 zero writes it lets wait for their admission report
   or the QoS rule of fewer than 8 writes of a subchannel on idle capacity. Which one
   was not measured.
-- Timing at 600 MHz is not closed before layout in three units. The scheduler misses
-  by 184 ps from the refresh request input through the first-stage picks, and its
-  row command output misses its 30% output budget by 122 ps (both receivers take it
-  straight into a register, so the top level should have room, which is reasoning,
-  not a measured figure). Two changes that registered the refresh request for the
-  queue masks raised the 99.9th percentile of `sched_latency_same_bank` with the
-  temperature flag to 82 and 88 cycles over idle (limit 80), so neither was kept. The
-  bank timing misses by 2 ps from its timing settings input to the register of derived
-  gaps, after a register on its page settings input took it from -212 ps. The switched host port
-  misses by 286 ps, after a registered write stage in the RAM wrapper for folded
-  macro RAMs, a tag clear one cycle after its take, a short response's host chosen a
-  cycle ahead and registered credit views took it from -547 ps. The limiting loop
-  runs from the response credit view through the line and tag picks to the take
-  count and the response buffer's arbiter masks. Closing it needs the line candidate
-  picked a cycle ahead, or a two-cycle credit loop with conservative views. A short
-  response is now one cycle later when its host's credit has only just arrived. The
-  direct host port has not been synthesized since these changes. The RAM wrapper's
-  write stage is exercised only by `ram_macros`, whose reads never aim at the word
+- Timing at 600 MHz is not closed before layout in three units under port budgets
+  that sum to one core period (`make synth`, table above). The tracker misses by
+  796 ps on the chain from the scheduler's column issue through the tracker to the
+  scheduler's allocation input, which takes about 946, 463 and 955 ps in the three
+  units (2,364 ps in all), so no split of the period fits it and it must be
+  registered. The response ready runs from the host port (573 ps) through the
+  tracker (215 ps) into the data path's read buffer queue (949 ps), 1,737 ps, and the
+  response line from the data path (106 ps) through the tracker's lane pick (532 ps)
+  to the host port's response crossing (1,277 ps), about 1,915 ps, so the direct
+  host port misses by 526 ps and both chains need a register. In the switched host
+  port `o_line_ready` depends on the other lane's `i_line_valid` in the same cycle,
+  and the arrivals are set per module for both builds, so that path gets a negative
+  budget. The scheduler misses by 122 ps from its allocation input to the read
+  queue's ACT-ready register and by 73 ps to `o_ref_done`. The tracker's
+  `o_dp_line_ready` and `o_wb_write` misses could be met by moving their arrivals,
+  which was not done. Some tracker and QoS outputs sit at the default arrival of 50%
+  without a measured reason. The switched tracker, host port and QoS were not
+  synthesized under these budgets, and the host port, register block, scheduler and
+  bank timing not on their current RTL. Before these budgets the switched host port
+  missed by 286 ps on its response credit loop, which closing needs the line
+  candidate picked a cycle ahead or a two-cycle credit loop. Two earlier changes
+  that registered the scheduler's refresh request for the queue masks raised the
+  99.9th percentile of `sched_latency_same_bank` with the temperature flag to 82 and
+  88 cycles over idle, so neither was kept. The RAM wrapper's write stage for folded
+  macro RAMs is exercised only by `ram_macros`, whose reads never aim at the word
   written in the cycle before, and its flops are not reset (they follow the write
-  enable every cycle). The switched QoS was not synthesized on this tree.
+  enable every cycle).
+- The SDC leaves the unit's own clock insertion delay out of its core-clock input
+  and output checks, because the register at the other end sits on the same core
+  clock tree. That assumes a balanced tree at the top level, and it applies to the
+  APB and PHY ports of the block as well. `syn/scripts/timing.tcl` prints "no
+  constrained path" for a hold group that is constrained but never the worst at an
+  endpoint.
 - A read takes the empty bypass beside the background clear, with the clear's zero
   writes held one cycle behind it at stage B. A bypass costs the running clear the
   grant of the next cycle and can delay up to two zero writes by a cycle each. Held
@@ -363,10 +385,11 @@ weakness found while building the block. A release needs every one of them close
   state of the 256 banks is over a quarter of the cells and is fixed by the DRAM
   geometry. At the reduced sizes the control run's bandwidth-class reads took 2,383
   core cycles on average and at most 43,898, for a reason not measured.
-- `make pnr` has laid out the refresh, scrub, data path and PHY interface units of
-  the direct build, each at full size, and all four pass. The other units are over
-  40,000 cells without reduced sizes for layout, or miss timing, so the block does
-  not yet pass `make pnr` as a whole.
+- `make pnr` passes for the refresh and scrub units under the final SDC. The PHY
+  interface failed setup by 35.5 ps under the first version of the port arrivals and
+  was not laid out again, and the data path's layout was stopped in detailed
+  routing. The other units are over 40,000 cells without reduced sizes for layout,
+  or miss timing, so the block does not pass `make pnr` as a whole.
 - The time of `.ci/run` depends heavily on the load of the machine. Confined to two
   cores (`taskset -c 6,7`) in a fresh clone with an empty HOME, on commit 75972d4,
   while the other six cores ran builds and a layout, it passed in 4,032 s (67.2
