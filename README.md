@@ -184,20 +184,17 @@ earlier on the same day from the same RTL and config, which the budgets do not
 change because synthesis reads only the period. The netlists were not compared.
 
 Other results of the last run of `.ci/run` are below. It ran in a fresh clone with
-an empty HOME, confined to 4 of the machine's 8 cores (`taskset`), on commit
-0e81fbb, in 2,255 s (38 minutes, 7,772 CPU-s), while a second `.ci/run` held the
-other four. The commits after it change documents, the README and the known-failure
-marks of three tests that passed in it (`switched_latency`, `direct_edge_bypass_entry`,
-`switched_edge_bypass_entry`).
+an empty HOME on all eight cores, on commit 18d9ee3, in 2,660 s (44 minutes, 12,785
+CPU-s). The commits after it change the README alone.
 
 | Check | Result |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang clean on both builds, waivers in `rtl/lint/waivers.vlt`. 55 s |
-| `make test` | 218 tests: 213 passed (three of them then marked as known failures, reported XPASS), 5 known failures (`sched_latency`, `direct_bandwidth`, `direct_lat_load_all_bank`, `switched_lat_load_all_bank`, `direct_clear_idle`), none failed. 1,717 s and 5,615 CPU-s |
-| `make elab` | No latch, loop, undriven or multiply driven net in either build. 225 s beside the tests |
-| `make coverage` | Verilator line and branch points of `rtl/`, from the data of every passing run of `make test`: lines 760 of 762 (99.7%), branches 1,186 of 1,196 (99.2%), no exclusions. Cover points: 50 of 50 hit. 8 s |
-| `make formal` | Eight proofs pass, and a time-out or undecided proof fails the target. Unbounded: `age_matrix` (4 entries), `sched_dir` and `refresh` in all-bank mode. Bounded: `refresh` in same-bank mode at depth 50, `tracker` (one partition at full size, two lines) at depth 13 with a cover task, `tracker_fill` (one partition at 4 entries) at depth 16 with a cover task, `sched_queue` at depth 12, `cdc_fifo` in both directions at depth 80 with a cover task (no flush that drops stored words is reached, see the known issues), and `extent_mgr` at depth 13. 460 s and 381 CPU-s beside the tests |
-| `make mutants` | 33 rows, 30 live (M05, M16 and M30 lost their lines in rewrites). 25 killed, 3 proved equivalent (M18, M22, M25), M19 and M21 survived and are waived, none else survived. 473 s, 24.1 CPU-minutes |
+| `make lint` | Verilator `-Wall` and slang clean on both builds, waivers in `rtl/lint/waivers.vlt`. 108 s |
+| `make test` | 228 tests: 221 passed, 7 known failures (`sched_latency`, `sched_latency_hot`, `direct_bandwidth`, `direct_lat_load_all_bank`, `switched_lat_load_all_bank`, `direct_lat_hot_garnet`, `direct_clear_idle`), none failed. 2,025 s and 8,655 CPU-s |
+| `make elab` | No latch, loop, undriven or multiply driven net in either build. 265 s beside the tests |
+| `make coverage` | Verilator line and branch points of `rtl/`, from the data of every passing run of `make test`: lines 766 of 768 (99.7%), branches 1,193 of 1,202 (99.3%), no exclusions. Cover points: 50 of 50 hit. 11 s |
+| `make formal` | Eight proofs pass, and a time-out or undecided proof fails the target. Unbounded: `age_matrix` (4 entries), `sched_dir` and `refresh` in all-bank mode. Bounded: `refresh` in same-bank mode at depth 50, `tracker` (one partition at full size, two lines) at depth 13 with a cover task, `tracker_fill` (one partition at 4 entries) at depth 16 with a cover task, `sched_queue` at depth 12, `cdc_fifo` in both directions at depth 80 with a cover task (no flush that drops stored words is reached, see the known issues), and `extent_mgr` at depth 13. 985 s and 1,130 CPU-s beside the tests, of which `cdc_fifo` took 929 s and 691 CPU-s |
+| `make mutants` | 33 rows, 30 live (M05, M16 and M30 lost their lines in rewrites). 25 killed, 3 proved equivalent (M18, M22, M25), M19 and M21 survived and are waived, none else survived. 513 s, 41.5 CPU-minutes |
 | `make model` | All five checks pass (`make model`, run outside CI on this tree's decoder RTL), with the extent model holding the stage B registered reads and the clear engine's demand register |
 
 ## Place and route
@@ -390,22 +387,20 @@ weakness found while building the block. A release needs every one of them close
   was not laid out again, and the data path's layout was stopped in detailed
   routing. The other units are over 40,000 cells without reduced sizes for layout,
   or miss timing, so the block does not pass `make pnr` as a whole.
-- The time of `.ci/run` depends heavily on the load of the machine. Confined to two
-  cores (`taskset -c 6,7`) in a fresh clone with an empty HOME, on commit 75972d4,
-  while the other six cores ran builds and a layout, it passed in 4,032 s (67.2
-  minutes, 7,110 CPU-s): lint 62 s, `make test` 3,235 s (5,187 CPU-s, the top-level
-  builds 622 and 567 CPU-s), `make elab` 265 s and `make formal` 613 s beside the
-  tests, and `make mutants` 723 s (1,263 CPU-s). An earlier two-core run on e53a4c1,
-  with every other core loaded by synthesis and layout, took 7,209 s and 13,207 CPU-s
-  for nearly the same work. On four cores, beside a second run on the other four, the landed tree's run took
-  2,255 s (`.ci/run` on 0e81fbb). The run on eight cores has not been measured on
-  this tree. The largest items are the two top-level builds, the 32 unit builds, the
-  demand clears that the first writes of every top-level run wait for (about 7,480
-  cycles and 5.4 CPU-s in `direct_smoke`, as section 3.3 of the specification gives
-  them), the `cdc_fifo` proof (bounded at depth 80, because neither a PDR proof nor
-  k-induction closed in the time tried) and the mutants. `decode_clear_full` (the
-  only full-size clear, 169 CPU-s) and `direct_errlog_saturate` (65,535 reports per
-  counter, which the registers cannot preset) were not shortened.
+- The time of `.ci/run` on two cores has not been measured on this tree. On eight
+  cores it passed in 2,660 s and 12,785 CPU-s (`.ci/run` on 18d9ee3), against an aim
+  of half an hour. The last two-core measurement, confined with `taskset` to two
+  cores while the other six ran builds and a layout, passed in 4,032 s (67.2
+  minutes, 7,110 CPU-s) on an earlier tree (commit 75972d4). This tree adds about
+  300 CPU-s of tests and 450 CPU-s of crossing FIFO proof and cover beside them, and
+  CPU time on eight busy cores runs well above that of the same work on two, so the
+  two-core figure is an estimate, not a measurement. The largest items are the two
+  top-level builds, the 32 unit builds, the demand clears that the first writes of
+  every top-level run wait for (about 7,480 cycles and 5.4 CPU-s in `direct_smoke`,
+  as section 3.3 of the specification gives them), the `cdc_fifo` proof and the
+  mutants. `decode_clear_full` (the only full-size clear, 169 CPU-s) and
+  `direct_errlog_saturate` (65,535 reports per counter, which the registers cannot
+  preset) were not shortened.
 - Mutant M13 is killed only at the scheduler queue's level (`sched_queue_aged`),
   because the column pick's aged bit that it changes is read nowhere in the
   scheduler. M19 still survives `sched_write_rate` and stays waived. The text of
