@@ -393,8 +393,8 @@ weakness found while building the block. A release needs every one of them close
   cores while the other six ran builds and a layout, passed in 4,032 s (67.2
   minutes, 7,110 CPU-s) on an earlier tree (commit 75972d4). This tree adds about
   300 CPU-s of tests and 450 CPU-s of crossing FIFO proof and cover beside them, and
-  CPU time on eight busy cores runs well above that of the same work on two, so the
-  two-core figure is an estimate, not a measurement. The largest items are the two
+  CPU time on eight busy cores runs well above that of the same work on two, so a
+  two-core run is expected near 75 minutes, which is an estimate, not a measurement. The largest items are the two
   top-level builds, the 32 unit builds, the demand clears that the first writes of
   every top-level run wait for (about 7,480 cycles and 5.4 CPU-s in `direct_smoke`,
   as section 3.3 of the specification gives them), the `cdc_fifo` proof and the
