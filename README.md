@@ -54,15 +54,15 @@ The test command is:
 make lint test elab coverage formal mutants
 ```
 
-`.ci/run` runs these targets after checking its tools, and installs `ccache` from
-Debian when it is missing. It starts `make elab` and `make formal` in the background
+`.ci/run` runs these targets after checking its tools, and installs `make`,
+`coreutils`, `openssl`, `python3` and `ccache` from Debian when they are missing. It starts `make elab` and `make formal` in the background
 on a quarter of the cores (one job on two cores) while lint, test and coverage run,
 prints their logs after coverage, and runs mutants last. Its log gives the wall-clock
 and CPU time of every build, test, lint and elaboration job, proof and mutant, and of
-the whole run. It needs Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
+the whole run. It needs Verilator (5.052 is the version used), slang, Yosys with `read_slang`, SymbiYosys,
 eqy, yices and btormc on the path, and Python 3. Every test binary is built once,
-with assertions and with Verilator line and user coverage of the RTL (the testbench
-is compiled without line coverage), so each run of `make test` leaves the coverage
+with assertions and with Verilator line and user coverage (the testbench under
+`dv/` is compiled without line coverage, and the report counts `rtl/` alone), so each run of `make test` leaves the coverage
 data that `make coverage` merges. Mutants are built with the same flags and object
 cache as the unit tests, each generated C++ file compiled on its own, so a mutant
 recompiles only the files that its line changes. Once a binary is linked, the other files of its
@@ -236,10 +236,14 @@ weakness found while building the block. A release needs every one of them close
   read and one write entry, one bank group, two rows and age caps of 0 reached frame
   57 in 30 minutes without closing or finding a counterexample. On the scheduler
   before the column-pick fix, Yosys 0.69 crashed in `opt_dff -sat` on the harness.
-- Under a latency-class stream with same-bank refresh running, bandwidth-class reads
-  of the refreshed bank index waited up to 19,308 cycles (2,082 on average) in
-  `direct_corner_refresh_steer`, and subchannel 0 spent 58% of its cycles in write
-  mode while issuing 0.017 writes and 0.121 reads a cycle. Aged writes held by the
+- Under a latency-class stream of eight reads in flight to bank index 0 of one rank,
+  with same-bank refresh running, bandwidth-class reads took up to 19,289 core cycles
+  from request to response (1,816 on average) in `direct_corner_refresh_steer`, and
+  subchannel 0 issued 1,884 RDs and 1,745 WRs in 26,824 cycles. The latency-class
+  reads of that test took up to 271.2 cycles (the scoreboard's figure, which counts
+  to the monitor's sample a host cycle after the response), about 229 over the idle
+  of 40.8 and past the maximum of section 11, with all eight reads waiting on one
+  bank index. The test does not check the section 11 bounds. Aged writes held by the
   postponed refresh count as urgent, so each batch of latency-class reads is followed
   by a write batch in which they cannot issue. Section 12.4 gives no bound for this
   case. Three changes were tried in the scheduler unit. Two that kept such writes out
@@ -254,7 +258,7 @@ weakness found while building the block. A release needs every one of them close
   test's log gives the idle column slots: about 10% of cycles to the pick pipeline
   (a candidate not issued) and 10% to 13% to tRCD of a queued row hit on each
   subchannel, every other cause under 1.3%. Neither cause was fixed, and queues per
-  host, class and subchannel were not built. The scheduler unit alone reaches 81.4%
+  host, class and subchannel were not built. The scheduler unit alone reaches 82.1%
   with same-bank refresh (`sched_bandwidth`).
 - The latency-class 99.9th percentile is missed with same-bank refresh at the doubled
   rate of the temperature flag in `direct_lat_hot_garnet` (known failure): 93.6
@@ -312,7 +316,8 @@ weakness found while building the block. A release needs every one of them close
   `CTRL.ENABLE`, so a test that holds the block disabled past about 9,360 core
   cycles must tell the model that refresh is off.
 - The latency-class bounds are missed with all-bank refresh, in both builds
-  (+174.0 direct and +172.8 switched at the 99.9th percentile), after two attempts. An all-bank
+  (+174.0 direct and +172.8 switched at the 99.9th percentile, `direct_lat_load_all_bank`
+  and `switched_lat_load_all_bank`, known failures), after two attempts. An all-bank
   refresh blocks its rank for tRFC (177 core cycles), which alone is over the
   80-cycle allowance. `sched_latency` misses in the all-bank modes as well.
 - The background clear makes 0.880 zero writes a cycle on an idle block
