@@ -11,9 +11,11 @@ Estepona-PMC Design Review
 
 The microarchitecture plan was reviewed before design work by reviewers who had
 no part in it. Each finding below gives the failing case, its severity, the fix
-taken into the design, and the test or run that covers it. Unit tests are run by
-``make test`` under the names given, and top-level tests carry the ``direct_``
-prefix. A finding whose coverage is incomplete says so.
+taken into the design, and the test or run that covers it. Tests are named as
+``make test`` runs them, and a run of another target names that target. Top-level
+tests of the direct build start with ``direct_`` and those of the switched build
+with ``switched_``, and a name that starts with ``*_`` stands for the test of
+each build. A finding whose coverage is incomplete says so.
 
 .. table:: Findings on the plan
 
@@ -73,8 +75,12 @@ prefix. A finding whose coverage is incomplete says so.
                                                                    the first ACT its bank allows                ``direct_corner_refresh_lat_wait``,
                                                                                                                 ``direct_lat_load_same_bank``,
                                                                                                                 ``direct_lat_load_hot``
-   DR-14  One-cycle admission could not close at       Timing      Two admission stages on registered queue     ``qos`` (idle path latency). Timing of
-          600 MHz                                                  head summaries, stage A skipped when empty   stage B is not yet closed, see README
+   DR-14  One-cycle admission could not close at       Timing      Two admission stages on registered queue     ``qos`` (idle path latency). In pre-layout
+          600 MHz                                                  head summaries, stage A skipped when empty   synthesis of the direct build
+                                                                                                                (``make synth``, the README's synthesis
+                                                                                                                table) the QoS unit has +62 ps of slack,
+                                                                                                                and the tracker misses by 134 ps from
+                                                                                                                ``i_adm_req`` to ``o_wb_write``
    DR-15  Selection masked in-flight picks one cycle   Protocol    Pick history that masks banks and moves      ``sched``, ``direct_corner_history_faw``,
           short                                                    earliest slots, four cycles deep (section    ``direct_corner_history_edge_15`` to
                                                                    3)                                           ``_17`` and every top-level test (the DDR5
@@ -130,8 +136,7 @@ from registered state only, so the ready vector lags the picks by four cycles.
 Both changes were reviewed against the requirements, the microarchitecture and
 the interface specification, without the RTL, by working the cases below
 through the documented rules. Each finding gives the failing case, its
-severity, the fix or the reason for none, and the test that covers it. The
-tests are top-level tests of the direct build.
+severity, the fix or the reason for none, and the test that covers it.
 
 .. table:: Findings on the two changes
 
@@ -237,12 +242,16 @@ the test that covers it.
           bank's PRE slips to T + 6
    R4-5   Pre-layout timing of the extent manager      Timing      Fixed. The demand is registered at the       ``decode_extent`` (one-cycle demands and
           failed on the path from the demand input to              clear engine's input, and a demand whose     demands raised as their region completes).
-          the clear engine's next region                           region completes as it is registered is      Not synthesized again
-                                                                   answered by that completion's done event
-   R4-6   Same-bank refresh with the temperature flag  Spec gap    None yet. The specification sets no least    ``formal_refresh_short`` (known failure)
-          set at a T_REFI of 256 DRAM clocks: two                  T_REFI for its owed limit
-          rounds of four REFsb do not fit the window,
-          so a rank owes more than ``POSTPONE_MAX``
+          the clear engine's next region                           region completes as it is registered is      The direct extent manager has +149 ps of
+                                                                   answered by that completion's done event     slack in pre-layout synthesis
+                                                                                                                (``make synth``, the README's synthesis
+                                                                                                                table)
+   R4-6   Same-bank refresh with the temperature flag  Spec gap    Fixed in the specification. The interface    ``formal_refresh_short`` (320 and 80
+          set at a T_REFI of 256 DRAM clocks: two                  specification, section 8, gives the least    clocks, S = 4), ``make formal``
+          rounds of four REFsb do not fit the window,              T_REFI for the owed limit, 64 (S + 1) DRAM   (``refresh``, same-bank task at 320
+          so a rank owes more than ``POSTPONE_MAX``                clocks in same-bank mode and 16 (S + 1) in   clocks)
+                                                                   all-bank mode, where S is the longest wait
+                                                                   of an urgent refresh in core cycles
    =====  ===========================================  ==========  ===========================================  ==========================================
 
 5 Review of the Later Changes
@@ -278,14 +287,12 @@ the table names one.
           bandwidth-class miss claims its bank and                 bandwidth-class requests only, and the
           hits the open row. If the claim hold                     interface specification, section 12.4, now
           applied to it, neither request would issue               says so
-   R5-4   An aged read on one bank group while non-    Bound       Write case fixed. An aged write that hits    ``sched_aged_turnaround`` (known failure
-          aged writes to the other bank groups of its  missed      its row holds non-aged bandwidth-class       for the read case)
-          rank keep renewing tWTR, and the mirror                  reads of the subchannel, and aged row picks
-          case of an aged write behind row-hit reads               are exempt from the mask that lined up with
-          at tCCD_S                                                the RD slots. Read case not fixed, because
-                                                                   holding the writes cost the latency-class
-                                                                   bound in ``sched_latency_same_bank``.
-                                                                   Listed in the README's known issues
+   R5-4   An aged read on one bank group while         Bound       Fixed. Each subchannel bus has one           ``sched_aged_turnaround`` (aged read
+          non-aged writes to the other bank groups of  missed      direction at a time, and a batch of four     beside write hits every 8 and 10 cycles,
+          its rank keep renewing tWTR, and the mirror              column commands or 16 cycles bounds the      aged write beside read hits every 2 and 4,
+          case of an aged write behind row-hit reads               wait of an aged request of the other         each within its cap plus T_AGE and T_DIR),
+          at tCCD_S                                                direction, in both cases                     ``*_sched_aged_read``, ``make formal``
+                                                                   (microarchitecture, section 5)               (``sched_dir``)
    R5-5   The rank table and the text of section 12.4  Spec gap    Fixed in the specification. Within a queue   None. The tie case was read from the
           disagree on the order of aged reads and                  the first in among the ready requests goes,  design, not run
           aged writes, and requests that age in the                the two queues take turns, and same-cycle
@@ -372,17 +379,15 @@ in the plan before the RTL was changed.
    R6-4   A corrected line comes a cycle after its     Lost        Fixed. The data path flags a late line and   ``datapath_late_line``, ``datapath``,
           early index, so the tracker takes no line    response    the tracker holds the looked-up fields for   ``tracker``
           or another line for the entry                            its extra cycle
-   R6-5   The idle budget reaches 23 cycles at the     Target      Fixed. The decoder launches its extent read  ``direct_latency``, ``switched_latency``
-          worst clock phase, because a stage was       miss        from stage 1, the empty-bypass path leaves   (budget in the microarchitecture,
-          added to a measured figure                               the extent check to the stage B recheck,     section 9)
-                                                                   and the budget is kept as a worst-phase
-                                                                   table. The extent read has since moved to
-                                                                   stage 2, from registered stage-1 fields,
-                                                                   at the same idle latency. Open again:
-                                                                   ``switched_latency`` measures 22.07 cycles
-                                                                   (known failure), and the table's terms
-                                                                   sum to 24 on the stage A path that the
-                                                                   idle samples take
+   R6-5   The idle budget reaches 23 cycles at the     Target      Fixed. The decoder reads the extent table    ``direct_latency``, ``switched_latency``
+          worst clock phase, because a stage was       miss        in stage 2 from registered stage-1 fields,   (budget in the microarchitecture,
+          added to a measured figure                               the empty-bypass path leaves the extent      section 9)
+                                                                   check to the stage B recheck, and the
+                                                                   budget is kept as a worst-phase table that
+                                                                   sums to 22 cycles. On the stage A path the
+                                                                   table sums to 24. The idle samples measure
+                                                                   at most 19.42 cycles (``direct_latency``)
+                                                                   and 19.55 (``switched_latency``)
    =====  ===========================================  ==========  ===========================================  ==========================================
 
 7 Review of the Departures from the Plan
