@@ -143,13 +143,13 @@ rank is urgent, refresh the waited-on bank.
 ================
 
 Every test binary of ``make test`` is built with assertions on and with
-Verilator line and user coverage, and every run writes its coverage data
-next to its result. ``make coverage`` first runs the tests that have no
-current result, then merges the data of all runs. Lines and branches count
+Verilator line and user coverage, and every run writes its coverage data next
+to its result. ``make coverage`` first runs the tests that have no current
+result, then merges the data of every passing run. Lines and branches count
 only in ``rtl/``, and a source position counts as covered when any instance
 hit it in any run. The target fails when either figure is under 90%, when a
-cover point of section 1 was not hit, or when an exclusion matches no
-coverage point.
+cover point of section 1 was not hit, or when an exclusion matches no coverage
+point.
 
 A coverage point may be excluded only for one of the reasons in the
 following table. A feature that lacks a test is never a reason. Each
@@ -183,7 +183,8 @@ as assertions, so a draw that breaks one fails the test.
 Every proof task has a wall-clock limit of 1,800 seconds in its ``.sby``
 file. The target fails when a task is disproved, ends undecided
 (``UNKNOWN``), reaches its limit (``TIMEOUT``) or ends in an error, and it
-prints each proof's mode, depth, result and wall-clock time.
+prints each proof's mode, depth, result, wall-clock time and CPU time. The CPU
+times below are those of the last run of ``make formal``.
 
 The properties are listed in the following table. The proof column gives
 the harness and whether the proof is unbounded or bounded at a stated depth.
@@ -241,6 +242,14 @@ p_aged_on_time                a queued entry that has waited more than its age  
                               cap is marked aged
 p_aged_not_early              a queued entry is not marked aged before it has   sched_queue, 12 cycles  tops
                               waited more than its age cap
+p_no_free_write               the bus is not in write mode in the cycle after   sched_dir, unbounded    sched, tops
+                              one with no free write
+p_lat_at_once                 the bus is in read mode in the cycle after a      sched_dir, unbounded    sched, tops
+                              latency-class read waited with no urgent write
+p_read_bound                  an urgent read sees write mode for at most 17     sched_dir, unbounded    sched, tops
+                              cycles in a row
+p_write_bound                 an urgent write sees read mode for at most 17     sched_dir, unbounded    sched, tops
+                              cycles in a row
 p_urgent_presented            an urgent rank sees an urgent request within      refresh, all-bank       tops
                               two cycles                                        unbounded, same-bank
                                                                                 50 cycles
@@ -250,8 +259,8 @@ p_owed_limit                  owed refreshes never exceed ``POSTPONE_MAX``      
 p_urgent_turns                while a rank is urgent, the other rank finishes   refresh, all-bank       tops
                               at most 1 (all-bank) or 8 (same-bank)             unbounded, same-bank
                               refreshes ahead of it                             50 cycles
-p_urgent_bound                an urgent rank finishes a refresh within 10       refresh, all-bank       formal_refresh
-                              cycles (all-bank) or 61 cycles (same-bank)        unbounded, same-bank
+p_urgent_bound                an urgent rank finishes a refresh within 10       refresh, all-bank       formal_refresh,
+                              cycles (all-bank) or 61 cycles (same-bank)        unbounded, same-bank    formal_refresh_short
                                                                                 50 cycles
 ============================  ================================================  ======================  ======================
 
@@ -273,18 +282,20 @@ An unbounded proof with ``abc pdr`` did not converge in 10 minutes on a
 shared machine and is not part of the target.
 
 Each side waits 16 of its cycles after reset before it asks for a flush, so
-the flush that follows reset ends near step 44 and both sides run from about
-step 62. The task ``cover`` runs both sides on one clock and reaches a push,
-a pop, a full FIFO and the flush after reset within the 80 steps. A reset in
-mid-traffic starts another 16-cycle wait of at least 32 steps, so no flush
-within the depth can discard a stored word. The flush exception of ``p_no_overwrite`` and
-``p_pop_held``, and every property after a flush that discards words, are
-therefore checked in simulation only. The read side sees at most about seven
-cycles of traffic within the depth, so ``p_shows_word`` is checked only for
-words pushed in those cycles. The task ``flush_cover`` looks for a flush
-that discards a word, and a pop after it, within 160 steps. It is not part
-of ``make formal``, and no proof runs to its depth. A run of 40 minutes on a
-shared machine did not decide it.
+the flush that follows reset takes up most of the depth. The task ``cover``
+runs both sides on one clock and reaches a push, a pop, a full FIFO and the
+flush after reset within the 80 steps, and in its traces neither side is
+ready before step 66. A reset in mid-traffic starts another 16-cycle wait of
+at least 32 steps, so no flush within the depth can discard a stored word.
+The flush exception of ``p_no_overwrite`` and ``p_pop_held``, and every
+property after a flush that discards words, are therefore checked in
+simulation only. The read side carries traffic in only the last few of its
+cycles within the depth, so ``p_shows_word`` is checked only for words
+pushed in those cycles. The task ``flush_cover`` looks for a flush that
+discards a word, and a pop after it, within 160 steps. It is not part of
+``make formal``, and no proof runs to its depth. A run of over 40 minutes on
+a shared machine did not decide it. The two directions and the cover task
+took 691 CPU-seconds together.
 
 Before the current flush handshake the check failed at step 40 of
 ``core_to_host``. Both sides left a flush, the core side was reset for one
@@ -323,9 +334,9 @@ same line, so that they hold for every such pair. The target also runs a
 cover task of 8 cycles (``btor btormc``) with one cover statement per watched
 case: a forward, a read to DRAM, a line freed, a write behind a write, a write
 behind a read, and a write allocated in the cycle in which the watched read of
-its line issues its RD. Each is reached by cycle 5, counting the reset cycle as
-0, so the bounded check is not vacuous. The check takes 2.5 to 4.5
-CPU-minutes, most of it in the solver, and the cover task about 1 CPU-minute. Depth 13 reaches at most 12 entries of
+its line issues its RD. Each is reached by cycle 6, counting the reset cycle as
+0, so the bounded check is not vacuous. The check and the cover task took 179
+CPU-seconds together. Depth 13 reaches at most 12 entries of
 either kind, so a full table and the order of the port generations and
 epochs are not covered, and the lane, host and tag lookup is checked only at
 the moment the line is freed. In simulation the properties watch the next
@@ -341,13 +352,13 @@ properties bound in, so that its tables fill within the depth. The bounded
 check of 16 cycles (``abc bmc3``) passes, and the cover task of 16 cycles
 (``btor btormc``) reaches a full read table, a full write table, a write entry
 freed after its WR and its data, a recheck drop and the six hazard covers of
-the full-size task, each by cycle 7. Both tasks together take under a
-minute.
+the full-size task, each by cycle 7. Both tasks took 30 CPU-seconds
+together.
 
 The scheduler queues pick their column and row commands with an age matrix
 of 32 entries after masking for latency class first and aged entries next.
 The age matrix has a size parameter, so it is proved unbounded (``abc
-pdr``) at 4 entries, in about 5 CPU-seconds. In that harness the picked
+pdr``) at 4 entries, in 2 CPU-seconds. In that harness the picked
 entry issues in its own cycle and allocates are free, and the fairness
 assumption stands for the bank timing: every live entry requests at least
 once in every two cycles. Under it every entry issues within 7 cycles of its
@@ -360,20 +371,30 @@ aged entries by design, so this bound holds for an aged bandwidth-class
 entry only while no latency-class entry requests. The bound depends on the
 harness, so ``p_issue_bound`` runs in simulation on the harness alone, in the
 unit test ``formal_age_matrix`` (200,000 cycles at 4 entries, with a reset
-about every 20,000 cycles). The longest wait it reached was 6 cycles.
+about every 20,000 cycles). The longest wait it reached was 6 cycles, over
+96,721 issues.
 
 The age cap is checked on the queue itself (``sched_queue``), read and write,
-at the full 32 entries in a bounded check of 12 cycles (``abc bmc3``) that
-takes about 35 CPU-seconds. The harness holds the cap from reset at 8 cycles
-or less, so that a watched entry can pass its cap within the depth, and
-leaves every readiness input free. An entry is marked aged in the cycle
-after it has waited its cap, and not before. An unbounded proof did not
-finish within 3 minutes. Together with the age matrix this gives, by
-argument rather than by one proof, a bound of the age cap plus one cycle
-plus the wait behind older aged entries for a bandwidth-class entry while no
-latency-class entry requests. The full scheduler with its bank timing, the
-final stage between the read and write queues and the row commands are not
-proved.
+at the full 32 entries in a bounded check of 12 cycles (``abc bmc3``). The two
+tasks took 32 CPU-seconds together. The harness holds the cap from reset at 8
+cycles or less, so that a watched entry can pass its cap within the depth, and
+leaves every readiness input free. An entry is marked aged in the cycle after
+it has waited its cap, and not before. An unbounded proof did not finish
+within 3 minutes. Together with the age matrix this gives, by argument rather
+than by one proof, a bound of the age cap plus one cycle plus the wait behind
+older aged entries for a bandwidth-class entry while no latency-class entry
+requests. The full scheduler with its bank timing, the final stage between the
+read and write queues and the row commands are not proved.
+
+The bus direction unit (``epm_sched_dir``) is proved alone and unbounded
+(``abc pdr``), in 1 CPU-second. Its inputs are free, the watermarks
+included, except that a latency-class or aged read is a queued read, an aged
+write is a free write, at most 32 writes are queued, and only the column
+command of the current mode issues. An urgent read is a latency-class or aged
+read, and an urgent write is a free write that is aged or belongs to a
+Release drain. The bound of 17 cycles is one batch of 16 cycles and the cycle
+of the decision. The same properties are bound into the scheduler unit tests
+and both tops, where the summaries come from the queues themselves.
 
 The issue bound of the specification, section 12.4, has an unbounded proof
 attempt on the full scheduler with its bank timing (``formal/sched_bound``,
@@ -400,18 +421,22 @@ The same properties are bound into the scheduler in the unit test
 ``sched_issue_bound``.
 
 The refresh engine is checked alone, with the settings held from reset, the
-firmware queue idle, and the temperature flag, the latency-class waits and
-the timing set free. ``T_REFI`` is 256 DRAM clocks, so a window lasts 64 core
-cycles, or 32 with the temperature flag, and ``POSTPONE_MAX`` runs from 1 to
-3. The scheduler is a free input held to two rules: a refresh finishes only
-while it is requested, and an urgent request finishes within 4 cycles, which
-stands for the bank timing. The properties that need no service time
-(``p_urgent_presented``, ``p_owed_limit`` and ``p_urgent_turns``) also run
-in simulation. The cycle bound ``p_urgent_bound`` rests on the service
-assumption, so it runs in simulation on the harness alone, in the unit tests
-``formal_refresh`` and ``formal_refresh_short``. Each runs both modes at each
-``POSTPONE_MAX`` from 1 to 3 for 200,000 cycles, with the temperature flag
-toggled at random.
+firmware queue idle, and the temperature flag, the latency-class waits and the
+timing set free. ``T_REFI`` is 256 DRAM clocks in all-bank mode and 320 in
+same-bank mode, so a window lasts 64 or 80 core cycles, and half of that with
+the temperature flag. ``POSTPONE_MAX`` runs from 1 to 3. The scheduler is a
+free input held to two rules: a refresh finishes only while it is requested,
+and an urgent request finishes within 4 cycles, which stands for the bank
+timing. The properties that need no service time (``p_urgent_presented``,
+``p_owed_limit`` and ``p_urgent_turns``) also run in simulation. The cycle
+bound ``p_urgent_bound`` rests on the service assumption, so it runs in
+simulation on the harness alone, in the unit tests ``formal_refresh`` and
+``formal_refresh_short``. Each runs both modes at each ``POSTPONE_MAX`` from 1
+to 3 for 200,000 cycles, with the temperature flag toggled at random.
+``formal_refresh`` runs at a ``T_REFI`` of 512 clocks, and
+``formal_refresh_short`` at the least ``T_REFI`` that the interface
+specification, section 8, gives for the owed limit at a service time of 4
+cycles, which is 320 clocks in same-bank mode and 80 in all-bank mode.
 
 In all-bank mode (task ``all_bank``) the proof is unbounded (``abc pdr``). An
 urgent rank then finishes a refresh within 10 cycles of turning urgent, so
@@ -421,41 +446,33 @@ unbounded proof did not finish within 10 minutes, so it is a bounded check
 of 50 cycles (``abc bmc3``). It allows 8 refreshes of the other rank ahead
 of an urgent rank, because a rank that owes more keeps the refresh slot and
 may earn a new credit during its round, and a cycle bound of 61. Whether 4
-refreshes ahead would hold was not decided. Both tasks together take about
-1.5 CPU-minutes.
+refreshes ahead would hold was not decided. Both tasks took 102 CPU-seconds
+together.
 
-The simulation of the harness shows what lies past that depth. At the
-proof's ``T_REFI`` of 256 clocks (``formal_refresh_short``), a same-bank rank
-owes more than ``POSTPONE_MAX`` after about 230 cycles, with the temperature
-flag set and urgent refreshes served in 4 cycles. Both ranks then owe a
-round of four REFsb in each window of 32 cycles, which is more than the
-engine can issue at that service time, so ``p_owed_limit`` fails. The run is
-a listed known issue. At a ``T_REFI`` of 512 clocks (``formal_refresh``) every
-property holds, and the longest urgent wait was 9 cycles in all-bank mode
-and 24 in same-bank mode. The specification's ``T_REFI`` of 4,680 clocks
-gives far longer windows, but it sets no least ``T_REFI`` for which the owed
-limit holds. In the failing run both ranks earned their credit in the same
-cycle, although rank 1 starts half a window behind rank 0, after the
-temperature flag had changed several times. That was not examined further.
+The simulation of the harness shows what lies past that depth. Every
+property holds in both unit tests, and in each of them the longest urgent
+wait was 9 cycles in all-bank mode and 24 in same-bank mode.
 
-The same-bank depth exercises little of that case. A probe with a cycle
-bound of 8 first failed at step 60, so within 50 cycles no urgent rank waits
-even 9 cycles, and a rank behind a whole round of the other rank is not
-reached. A longer run found no failure in 59 cycles but was stopped after 5
-minutes, so it is not part of the target.
+The same-bank depth exercises little of the urgent case. Probes run at a
+``T_REFI`` of 256 clocks found that a cycle bound of 8 first failed at step
+60, so within 50 cycles no urgent rank waits even 9 cycles, and a rank
+behind a whole round of the other rank is not reached. A longer probe found
+no failure in 59 cycles but was stopped after 5 minutes. Neither probe is
+part of the target.
 
-A window of 256 DRAM clocks is far shorter than the 4,680 of the
-specification, and the proof says nothing of a window too short for the
-refreshes owed. Refreshes issued by firmware and changes of mode or settings
-under traffic are not covered.
+The windows of the proof are far shorter than the reset ``T_REFI`` of 4,680
+DRAM clocks, and no ``T_REFI`` below the least value of the interface
+specification is checked. Refreshes issued by firmware and changes of mode or
+settings under traffic are not covered.
 
 4. Randomized stress
 ====================
 
-The stress test ``stress`` runs random traffic of every memory host through
-either build, reads and writes of both classes with about 1% malformed. Each
-host aims its requests at the extents it holds at the time (its own extent, or
-the free or foreign one that an event has handed to it), with 3% to 8% aimed at
+The stress tests ``direct_stress_flint`` and ``switched_stress_slate``
+(``+test=stress``) run random traffic of every memory host through either
+build, reads and writes of both classes with about 1% malformed. Each host
+aims its requests at the extents it holds at the time (its own extent, or the
+free or foreign one that an event has handed to it), with 3% to 8% aimed at
 foreign, free and unmapped ranges and, while its own extent is away, 10% at
 that extent. A host reads a region only after it has written one line of it
 and that write has completed, so the demand clear of the region is over and
@@ -464,13 +481,13 @@ Reassign. The refresh mode is drawn once per run, same-bank in 70% of runs.
 While the traffic runs, the test takes the events of the table below one at a
 time, each twice and in an order drawn for each pass, and before an event it
 may redraw the temperature flag of each channel. An Add that ends BUSY,
-because every clear slot is still taken, is written again 100 cycles later,
-as firmware would do. The scoreboard checks every response against the
-reference model (status, data, poison, order and the load hint) and the DRAM
-image at the end, and the testbench's cycle watchdog and its watch for a
-stalled response are the hang checks. The token level is not checked, because
-every host runs at the reset rate of one line a cycle and its bucket never
-limits it.
+because every clear slot is still taken, is written again 100 cycles later, as
+firmware would do. The scoreboard checks every response against the reference
+model (status, data, poison, order and the load hint) and the DRAM image at
+the end, and the testbench's cycle watchdog and its watch for a stalled
+response are the hang checks. The token level is not checked, because every
+host runs at the reset rate of one line a cycle and its bucket never limits
+it.
 
 The events of the stress test are listed in the following table.
 
@@ -521,32 +538,28 @@ Before every other event and at the end of the run, the counters must still
 equal the DRAM's faulty bursts and both causes must be clear, so a detection
 that no faulty burst explains is an error anywhere in the run.
 
-Each build runs the test on one named seed, and the table below gives the
-figures of those runs. Other seeds are run with ``+verilator+seed``. The
-switched build gives each of its four memory hosts 3 latency-class and 10
-bandwidth-class credits and 40 outstanding reads, and each of the other twelve
-hosts one bandwidth-class credit and 8 reads, for the 64 messages of the pool
-and the 256 reads of section 9.5. The twelve send only stray requests, answered
-ACCESS, on both lanes.
+Each build runs the test on one named seed. Other seeds are run with
+``+verilator+seed``. The switched build gives each of its four memory hosts 3
+latency-class and 10 bandwidth-class credits and 40 outstanding reads, and
+each of the other twelve hosts one bandwidth-class credit and 8 reads, for the
+64 messages of the pool and the 256 reads of section 9.5. The twelve send only
+stray requests, answered ACCESS, on both lanes.
 
-The figures below are from the named runs. The switched figures were measured
-by ``make build/results/switched_stress_slate.result``. The direct figures are
-from the direct binary run by hand with the arguments of
-``direct_stress_flint``, built before the last change to the stress package,
-which touches only switched stray hosts.
+The figures of the last run of ``make test`` are given in the following table.
 
 ========================  ========================  ========================
 Figure                    ``direct_stress_flint``   ``switched_stress_slate``
 ========================  ========================  ========================
-Requests, responses       104,481, 104,330          32,778, 32,516
-OK, ACCESS, MALFORMED     91,160, 12,154, 1,016     27,980, 4,197, 339
-RD per subchannel         13,179 to 14,191          4,494 to 5,115
-WR per subchannel         15,791 to 16,855          10,600 to 10,974
+Refresh mode              same-bank                 all-bank
+Requests, responses       105,394, 105,261          33,327, 33,092
+OK, ACCESS, MALFORMED     91,512, 12,737, 1,012     28,529, 4,226, 337
+RD per subchannel         13,299 to 14,245          4,497 to 5,234
+WR per subchannel         15,837 to 16,888          10,576 to 11,016
 Lines planted, CE and UE  6 and 10                  6 and 10
-Detections, CE and UE     25 and 51                 9 and 21
+Detections, CE and UE     28 and 53                 11 and 17
 Scrub detections          1 UE                      none
-Poisoned responses        50                        21
-Run                       119 CPU-s                 71 CPU-s
+Poisoned responses        52                        17
+Run                       165 CPU-s                 84 CPU-s
 ========================  ========================  ========================
 
 The scrubber reached a planted line in one event of the direct run only, so
@@ -578,9 +591,9 @@ test therefore shows that a line spent by a request dropped at the stage B
 recheck stays spent, but it would not see a line given back for a request
 dropped by a port reset. The placement of the grants of the first burst from a
 full bucket also lets the reference bucket run ahead of the true level. In the
-committed run its lowest level at a grant was 694 tokens, so a give-back of up
-to two lines would pass unseen, while the 16 reads dropped by the recheck
-would not.
+last run of ``make test`` its lowest level at a grant was 694 tokens, so a
+give-back of up to two lines would pass unseen, while the 16 reads dropped by
+the recheck would not.
 
 6. Edge cases
 =============
@@ -621,7 +634,8 @@ Test                          Stimulus and check
                               read after the clear returns D1. At least one round must end with
                               A admitted and B refused
 ``*_edge_bypass_entry``       Pairs of reads of two hosts on different subchannels, to closed
-                              banks of quiet ranks, sent in one host cycle, with refresh off.
+                              banks of quiet ranks, sent in one host cycle or in two
+                              consecutive ones, with refresh off.
                               Each read must reach its ACT within 15 + 2 core cycles of its
                               message (section 12.4 and the two-cycle pick). A first read with
                               a request-to-ACT time under 14 cycles counts as bypassed, and at
@@ -641,35 +655,35 @@ Test                          Stimulus and check
                               served
 ============================  ==================================================================
 
-The results of the last runs are given below.
+The results of the last run of ``make test`` are given in the following table.
 
-================================  ==============================================================  ======
-Test                              Result                                                          CPU-s
-================================  ==============================================================  ======
-``direct_edge_stale_flip``        Pass. Flip inside the stream in 44 of 48 rounds, on messages 0  23
-                                  to 18
-``switched_edge_stale_flip``      Pass, at 16 offsets before the sweep was widened to 24. Flip    13
-                                  inside the stream in 28 of 32 rounds
-``direct_model_e7``               Pass. Latency class 8 zeros and 8 ACCESS, bandwidth class 9     5
-                                  zeros and 7 ACCESS, no RD to the line
-``direct_model_e8``               Pass. B refused after A was admitted in 4 of 14 rounds          32
-``direct_edge_bypass_entry``      Known failure. No first read of 48 pairs took the empty bypass  21
-                                  (fastest 14.51 cycles to the ACT). Worst second read 15.77
-                                  cycles to the ACT, within 15 + 2
-``switched_edge_bypass_entry``    Known failure, as direct. Worst second read 15.78 cycles to     21
-                                  the ACT
-``direct_edge_drain_low``         Pass                                                            6
-``direct_edge_drain_high``        Pass                                                            5
-``switched_edge_drain_low``       Pass, before the change to distinct lines                       5
-``switched_edge_drain_high``      Not run                                                         -
-``direct_edge_reset_table``       Pass, 106 to 118 requests in flight at each reset               23
-================================  ==============================================================  ======
+================================  ==============================================================
+Test                              Result
+================================  ==============================================================
+``direct_edge_stale_flip``        Pass. Flip inside the stream in 44 of 48 rounds, on messages 1
+                                  to 18 of 32
+``switched_edge_stale_flip``      Pass. Flip inside the stream in 44 of 48 rounds, on messages 1
+                                  to 18 of 20
+``direct_model_e7``               Pass. Latency class 11 zeros and 5 ACCESS, bandwidth class 11
+                                  zeros and 5 ACCESS
+``direct_model_e8``               Pass. B refused after A was admitted in 2 of 14 rounds
+``direct_edge_bypass_entry``      Pass. First read bypassed in 42 of 48 pairs, worst second read
+                                  beside it 16.57 cycles to the ACT (entry 14.57, limit 15).
+                                  Worst first read 14.92 cycles to the ACT
+``switched_edge_bypass_entry``    Pass. First read bypassed in all 48 pairs, worst second read
+                                  beside it 16.79 cycles to the ACT (entry 14.79, limit 15).
+                                  Worst first read 13.38 cycles to the ACT
+``direct_edge_drain_low``         Pass
+``direct_edge_drain_high``        Pass
+``switched_edge_drain_low``       Pass
+``switched_edge_drain_high``      Pass
+``direct_edge_reset_table``       Pass, 106 to 119 requests in flight at each reset
+================================  ==============================================================
 
-The empty bypass was not seen at the top level. While any extent is Clearing
-the background clear keeps zero writes waiting for admission, and every read of
-both builds took stage A, so the queue-entry bound beside a bypassed read is
-still not measured. The tests cannot tell which message of a stream was decoded
-in the exact cycle of a flip, nor whether a reset fell in the exact cycle of a
-table write. They rest on sweeps of one core cycle a step, and the reset sweep
-covers a table write made 1 to 8 cycles after the access phase of the command.
-``*_edge_drain_high`` does not show that the free-write count reached 32.
+A first read counts as bypassed by its request-to-ACT time alone, because the
+bypass cannot be seen at the ports. The tests cannot tell which message of a
+stream was decoded in the exact cycle of a flip, nor whether a reset fell in
+the exact cycle of a table write. They rest on sweeps of one core cycle a
+step, and the reset sweep covers a table write made 1 to 8 cycles after the
+access phase of the command. ``*_edge_drain_high`` does not show that the
+free-write count reached 32.
