@@ -304,8 +304,8 @@ weakness found while building the block. A release needs every one of them close
 - The crossing FIFO proof (`cdc_fifo`) holds no-overwrite, pop order, held words,
   pop data and a stored word shown within six read cycles, at depth 80 in each
   direction, and a cover task reaches a push, a pop, a full FIFO and a flush. At
-  that depth each side carries traffic for about nine of its cycles after the flush
-  that follows reset, so the proof never reaches a flush that drops stored words,
+  that depth neither side is ready before step 66 in the cover traces, so each side
+  carries traffic for only a few of its cycles after the flush that follows reset, and the proof never reaches a flush that drops stored words,
   which is the one exception of no-overwrite. That case and everything after it are
   checked only by the concurrent forms in simulation. A cover of such a flush at 160
   steps had no result after 42 minutes, and deeper bounded checks are not
