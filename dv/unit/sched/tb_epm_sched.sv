@@ -1844,32 +1844,45 @@ module tb_epm_sched;
     end
   endfunction
 
-  task automatic loaded_latency(input string name, input bit same_bank, input bit hot,
-                                input int cycles);
+  // Saturating two-to-one traffic with refresh restarted in the given mode,
+  // then latency-class sampling from the end of the warm-up
+  task automatic latency_traffic_start(input bit same_bank, input bit hot, input bit one_index,
+                                       input int lat_percent);
     set_refresh(1'b0, same_bank);
     repeat (20) @(posedge clk);
     set_refresh(1'b1, same_bank);
     temp_hot      <= hot;
+    index_mode    = one_index;
     rows_per_bank = 64;
     cols_used     = 64;
     p_alloc       = 100;
     p_write       = 33;
-    p_lat         = 15;
+    p_lat         = lat_percent;
     free_min      = 24;
     free_max      = 36;
     repeat (RATE_WARMUP) @(posedge clk);
     lat_samples.delete();
     lat_on = 1'b1;
-    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic latency_traffic_stop(input string name);
     lat_on = 1'b0;
     latency_judge(name);
     p_lat = 0;
     drain_traffic();
+    index_mode    = 1'b0;
     temp_hot      <= 1'b0;
     rows_per_bank = 4;
     cols_used     = 8;
     free_min      = 8;
     free_max      = 60;
+  endtask
+
+  task automatic loaded_latency(input string name, input bit same_bank, input bit hot,
+                                input int cycles);
+    latency_traffic_start(same_bank, hot, 1'b0, 15);
+    repeat (cycles) @(posedge clk);
+    latency_traffic_stop(name);
   endtask
 
   // All traffic goes to bank index 0 of both ranks with same-bank refresh at
@@ -1885,35 +1898,13 @@ module tb_epm_sched;
   endfunction
 
   task automatic index_latency(input string name, input int cycles);
-    set_refresh(1'b0, 1'b1);
-    repeat (20) @(posedge clk);
-    set_refresh(1'b1, 1'b1);
-    temp_hot      <= 1'b1;
-    index_mode    = 1'b1;
-    rows_per_bank = 64;
-    cols_used     = 64;
-    p_alloc       = 100;
-    p_write       = 33;
-    p_lat         = 0;
-    free_min      = 24;
-    free_max      = 36;
-    repeat (RATE_WARMUP) @(posedge clk);
-    lat_samples.delete();
-    lat_on = 1'b1;
+    latency_traffic_start(1'b1, 1'b1, 1'b1, 0);
     repeat (cycles) begin
       if (lat_in_flight() == 0) forced.push_back(random_addr());
       @(posedge clk);
     end
     while (forced.size() != 0) @(posedge clk);
-    lat_on = 1'b0;
-    latency_judge(name);
-    drain_traffic();
-    index_mode    = 1'b0;
-    temp_hot      <= 1'b0;
-    rows_per_bank = 4;
-    cols_used     = 8;
-    free_min      = 8;
-    free_max      = 60;
+    latency_traffic_stop(name);
   endtask
 
 `include "tb_epm_sched_aged.svh"
