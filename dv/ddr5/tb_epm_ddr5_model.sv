@@ -475,6 +475,35 @@ module tb_epm_ddr5_model;
     end_case(RULE_SLOT, 0);
   endtask
 
+  // One bank is opened for each command, then the two commands go gap
+  // clocks apart. The row of each command is replaced by the case's own row.
+  task automatic column_pair(input int phase, input epm_phy_cmd_t first, input epm_phy_cmd_t second,
+                             input longint first_at, input longint gap, input longint close_at,
+                             input epm_ddr5_rule_e rule, input bit violation, input string name);
+    longint second_act;
+    begin_case(name, phase);
+    first.row  = ROW_W'(row(0));
+    second.row = ROW_W'(row(0));
+
+    // ACTs at tRRD_L within a group and tRRD_S across groups
+    if (first.rank != second.rank) second_act = 4;
+    else if (first.bg == second.bg) second_act = 12;
+    else second_act = 8;
+    at(0, act(int'(first.rank), int'(first.bg), int'(first.bank), row(0)));
+    at(second_act, act(int'(second.rank), int'(second.bg), int'(second.bank), row(0)));
+
+    at(first_at, first);
+    at(first_at + gap, second);
+
+    if (first.rank == second.rank) begin
+      at(close_at, preab(int'(first.rank)));
+    end else begin
+      at(close_at, preab(0));
+      at(close_at + 1, preab(1));
+    end
+    end_case(rule, violation ? 1 : 0);
+  endtask
+
   // ==========================================================================
   // Cases, bank and rank timing
   // ==========================================================================
@@ -659,69 +688,22 @@ module tb_epm_ddr5_model;
   // ==========================================================================
 
   task automatic case_ccd();
-    begin_case("tCCD_S, RD one clock early", 0);
-    at(0, act(0, 0, 0, row(0)));
-    at(8, act(0, 1, 0, row(0)));
-    at(50, rd(0, 0, 0, row(0), 0));
-    at(57, rd(0, 1, 0, row(0), 0));
-    at(200, preab(0));
-    end_case(RULE_CCD_S, 1);
-
-    begin_case("tCCD_S, RD at the limit", 0);
-    at(0, act(0, 0, 0, row(0)));
-    at(8, act(0, 1, 0, row(0)));
-    at(50, rd(0, 0, 0, row(0), 0));
-    at(58, rd(0, 1, 0, row(0), 0));
-    at(200, preab(0));
-    end_legal();
-
-    begin_case("tCCD_L, RD one clock early", 1);
-    at(0, act(0, 6, 0, row(0)));
-    at(12, act(0, 6, 1, row(0)));
-    at(60, rd(0, 6, 0, row(0), 0));
-    at(71, rd(0, 6, 1, row(0), 0));
-    at(200, preab(0));
-    end_case(RULE_CCD_L, 1);
-
-    begin_case("tCCD_L, RD at the limit", 1);
-    at(0, act(0, 6, 0, row(0)));
-    at(12, act(0, 6, 1, row(0)));
-    at(60, rd(0, 6, 0, row(0), 0));
-    at(72, rd(0, 6, 1, row(0), 0));
-    at(200, preab(0));
-    end_legal();
-
-    begin_case("WR to WR in another group, data overlap", 0);
-    at(0, act(0, 0, 0, row(0)));
-    at(8, act(0, 1, 0, row(0)));
-    at(50, wr(0, 0, 0, row(0), 0));
-    at(57, wr(0, 1, 0, row(0), 0));
-    at(200, preab(0));
-    end_case(RULE_DATA_BUS, 1);
-
-    begin_case("WR to WR in another group, back to back", 0);
-    at(0, act(0, 0, 0, row(0)));
-    at(8, act(0, 1, 0, row(0)));
-    at(50, wr(0, 0, 0, row(0), 0));
-    at(58, wr(0, 1, 0, row(0), 0));
-    at(200, preab(0));
-    end_legal();
-
-    begin_case("tCCD_L_WR, WR 12 clocks apart", 0);
-    at(0, act(0, 0, 0, row(0)));
-    at(12, act(0, 0, 1, row(0)));
-    at(60, wr(0, 0, 0, row(0), 0));
-    at(72, wr(0, 0, 1, row(0), 0));
-    at(240, preab(0));
-    end_case(RULE_CCD_L_WR, 1);
-
-    begin_case("tCCD_L_WR, WR at the limit", 0);
-    at(0, act(0, 0, 0, row(0)));
-    at(12, act(0, 0, 1, row(0)));
-    at(60, wr(0, 0, 0, row(0), 0));
-    at(108, wr(0, 0, 1, row(0), 0));
-    at(240, preab(0));
-    end_legal();
+    column_pair(0, rd(0, 0, 0, 0, 0), rd(0, 1, 0, 0, 0), 50, 7, 200, RULE_CCD_S, 1'b1,
+                "tCCD_S, RD one clock early");
+    column_pair(0, rd(0, 0, 0, 0, 0), rd(0, 1, 0, 0, 0), 50, 8, 200, RULE_CCD_S, 1'b0,
+                "tCCD_S, RD at the limit");
+    column_pair(1, rd(0, 6, 0, 0, 0), rd(0, 6, 1, 0, 0), 60, 11, 200, RULE_CCD_L, 1'b1,
+                "tCCD_L, RD one clock early");
+    column_pair(1, rd(0, 6, 0, 0, 0), rd(0, 6, 1, 0, 0), 60, 12, 200, RULE_CCD_L, 1'b0,
+                "tCCD_L, RD at the limit");
+    column_pair(0, wr(0, 0, 0, 0, 0), wr(0, 1, 0, 0, 0), 50, 7, 200, RULE_DATA_BUS, 1'b1,
+                "WR to WR in another group, data overlap");
+    column_pair(0, wr(0, 0, 0, 0, 0), wr(0, 1, 0, 0, 0), 50, 8, 200, RULE_DATA_BUS, 1'b0,
+                "WR to WR in another group, back to back");
+    column_pair(0, wr(0, 0, 0, 0, 0), wr(0, 0, 1, 0, 0), 60, 12, 240, RULE_CCD_L_WR, 1'b1,
+                "tCCD_L_WR, WR 12 clocks apart");
+    column_pair(0, wr(0, 0, 0, 0, 0), wr(0, 0, 1, 0, 0), 60, 48, 240, RULE_CCD_L_WR, 1'b0,
+                "tCCD_L_WR, WR at the limit");
   endtask
 
   // tCCD_S binds reads alone, so with it widened past a burst a WR to
@@ -733,159 +715,52 @@ module tb_epm_ddr5_model;
     timing <= wide;
     @(negedge clk);
 
-    begin_case("tCCD_S 10, RD one clock early", 2);
-    at(0, act(0, 0, 0, row(0)));
-    at(8, act(0, 1, 0, row(0)));
-    at(50, rd(0, 0, 0, row(0), 0));
-    at(59, rd(0, 1, 0, row(0), 0));
-    at(200, preab(0));
-    end_case(RULE_CCD_S, 1);
-
-    begin_case("tCCD_S 10, WR to another group one burst later", 0);
-    at(0, act(0, 0, 0, row(0)));
-    at(8, act(0, 1, 0, row(0)));
-    at(50, wr(0, 0, 0, row(0), 0));
-    at(58, wr(0, 1, 0, row(0), 0));
-    at(200, preab(0));
-    end_legal();
+    column_pair(2, rd(0, 0, 0, 0, 0), rd(0, 1, 0, 0, 0), 50, 9, 200, RULE_CCD_S, 1'b1,
+                "tCCD_S 10, RD one clock early");
+    column_pair(0, wr(0, 0, 0, 0, 0), wr(0, 1, 0, 0, 0), 50, 8, 200, RULE_CCD_S, 1'b0,
+                "tCCD_S 10, WR to another group one burst later");
 
     timing <= ref_timing();
     @(negedge clk);
   endtask
 
   task automatic case_turnaround();
-    begin_case("tWTR_S, RD one clock early", 0);
-    at(0, act(0, 0, 0, row(0)));
-    at(8, act(0, 1, 0, row(0)));
-    at(50, wr(0, 0, 0, row(0), 0));
-    at(101, rd(0, 1, 0, row(0), 0));
-    at(250, preab(0));
-    end_case(RULE_WTR_S, 1);
-
-    begin_case("tWTR_S, RD at the limit", 0);
-    at(0, act(0, 0, 0, row(0)));
-    at(8, act(0, 1, 0, row(0)));
-    at(50, wr(0, 0, 0, row(0), 0));
-    at(102, rd(0, 1, 0, row(0), 0));
-    at(250, preab(0));
-    end_legal();
-
-    begin_case("tWTR_L, RD one clock early", 2);
-    at(0, act(0, 0, 0, row(0)));
-    at(12, act(0, 0, 1, row(0)));
-    at(50, wr(0, 0, 0, row(0), 0));
-    at(119, rd(0, 0, 1, row(0), 0));
-    at(250, preab(0));
-    end_case(RULE_WTR_L, 1);
-
-    begin_case("tWTR_L, RD at the limit", 2);
-    at(0, act(0, 0, 0, row(0)));
-    at(12, act(0, 0, 1, row(0)));
-    at(50, wr(0, 0, 0, row(0), 0));
-    at(120, rd(0, 0, 1, row(0), 0));
-    at(250, preab(0));
-    end_legal();
-
-    begin_case("tRTW, WR one clock early", 2);
-    at(0, act(0, 0, 0, row(0)));
-    at(8, act(0, 1, 0, row(0)));
-    at(50, rd(0, 0, 0, row(0), 0));
-    at(63, wr(0, 1, 0, row(0), 0));
-    at(250, preab(0));
-    end_case(RULE_RTW, 1);
-
-    begin_case("tRTW, WR at the limit", 2);
-    at(0, act(0, 0, 0, row(0)));
-    at(8, act(0, 1, 0, row(0)));
-    at(50, rd(0, 0, 0, row(0), 0));
-    at(64, wr(0, 1, 0, row(0), 0));
-    at(250, preab(0));
-    end_legal();
+    column_pair(0, wr(0, 0, 0, 0, 0), rd(0, 1, 0, 0, 0), 50, 51, 250, RULE_WTR_S, 1'b1,
+                "tWTR_S, RD one clock early");
+    column_pair(0, wr(0, 0, 0, 0, 0), rd(0, 1, 0, 0, 0), 50, 52, 250, RULE_WTR_S, 1'b0,
+                "tWTR_S, RD at the limit");
+    column_pair(2, wr(0, 0, 0, 0, 0), rd(0, 0, 1, 0, 0), 50, 69, 250, RULE_WTR_L, 1'b1,
+                "tWTR_L, RD one clock early");
+    column_pair(2, wr(0, 0, 0, 0, 0), rd(0, 0, 1, 0, 0), 50, 70, 250, RULE_WTR_L, 1'b0,
+                "tWTR_L, RD at the limit");
+    column_pair(2, rd(0, 0, 0, 0, 0), wr(0, 1, 0, 0, 0), 50, 13, 250, RULE_RTW, 1'b1,
+                "tRTW, WR one clock early");
+    column_pair(2, rd(0, 0, 0, 0, 0), wr(0, 1, 0, 0, 0), 50, 14, 250, RULE_RTW, 1'b0,
+                "tRTW, WR at the limit");
   endtask
 
   task automatic case_rank_switch();
-    begin_case("rank switch RD to RD one clock early", 2);
-    at(0, act(0, 0, 0, row(0)));
-    at(4, act(1, 0, 0, row(0)));
-    at(50, rd(0, 0, 0, row(0), 0));
-    at(59, rd(1, 0, 0, row(0), 0));
-    at(200, preab(0));
-    at(201, preab(1));
-    end_case(RULE_DATA_BUS, 1);
-
-    begin_case("rank switch RD to RD at the limit", 2);
-    at(0, act(0, 0, 0, row(0)));
-    at(4, act(1, 0, 0, row(0)));
-    at(50, rd(0, 0, 0, row(0), 0));
-    at(60, rd(1, 0, 0, row(0), 0));
-    at(200, preab(0));
-    at(201, preab(1));
-    end_legal();
-
-    begin_case("rank switch WR to RD one clock early", 0);
-    at(0, act(0, 0, 0, row(0)));
-    at(4, act(1, 0, 0, row(0)));
-    at(50, wr(0, 0, 0, row(0), 0));
-    at(57, rd(1, 0, 0, row(0), 0));
-    at(250, preab(0));
-    at(251, preab(1));
-    end_case(RULE_DATA_BUS, 1);
-
-    begin_case("rank switch WR to RD at the limit", 0);
-    at(0, act(0, 0, 0, row(0)));
-    at(4, act(1, 0, 0, row(0)));
-    at(50, wr(0, 0, 0, row(0), 0));
-    at(58, rd(1, 0, 0, row(0), 0));
-    at(250, preab(0));
-    at(251, preab(1));
-    end_legal();
-
-    begin_case("rank switch WR to WR one clock early", 2);
-    at(0, act(0, 0, 0, row(0)));
-    at(4, act(1, 0, 0, row(0)));
-    at(50, wr(0, 0, 0, row(0), 0));
-    at(59, wr(1, 0, 0, row(0), 0));
-    at(250, preab(0));
-    at(251, preab(1));
-    end_case(RULE_DATA_BUS, 1);
-
-    begin_case("rank switch WR to WR at the limit", 2);
-    at(0, act(0, 0, 0, row(0)));
-    at(4, act(1, 0, 0, row(0)));
-    at(50, wr(0, 0, 0, row(0), 0));
-    at(60, wr(1, 0, 0, row(0), 0));
-    at(250, preab(0));
-    at(251, preab(1));
-    end_legal();
+    column_pair(2, rd(0, 0, 0, 0, 0), rd(1, 0, 0, 0, 0), 50, 9, 200, RULE_DATA_BUS, 1'b1,
+                "rank switch RD to RD one clock early");
+    column_pair(2, rd(0, 0, 0, 0, 0), rd(1, 0, 0, 0, 0), 50, 10, 200, RULE_DATA_BUS, 1'b0,
+                "rank switch RD to RD at the limit");
+    column_pair(0, wr(0, 0, 0, 0, 0), rd(1, 0, 0, 0, 0), 50, 7, 250, RULE_DATA_BUS, 1'b1,
+                "rank switch WR to RD one clock early");
+    column_pair(0, wr(0, 0, 0, 0, 0), rd(1, 0, 0, 0, 0), 50, 8, 250, RULE_DATA_BUS, 1'b0,
+                "rank switch WR to RD at the limit");
+    column_pair(2, wr(0, 0, 0, 0, 0), wr(1, 0, 0, 0, 0), 50, 9, 250, RULE_DATA_BUS, 1'b1,
+                "rank switch WR to WR one clock early");
+    column_pair(2, wr(0, 0, 0, 0, 0), wr(1, 0, 0, 0, 0), 50, 10, 250, RULE_DATA_BUS, 1'b0,
+                "rank switch WR to WR at the limit");
 
     // tRTW holds across ranks and, at the reference timing, covers the
     // rank gap of the bus as well.
-    begin_case("tRTW across ranks, WR one clock early", 2);
-    at(0, act(0, 0, 0, row(0)));
-    at(4, act(1, 0, 0, row(0)));
-    at(50, rd(0, 0, 0, row(0), 0));
-    at(63, wr(1, 0, 0, row(0), 0));
-    at(250, preab(0));
-    at(251, preab(1));
-    end_case(RULE_RTW, 1);
-
-    begin_case("tRTW across ranks, WR two clocks early", 2);
-    at(0, act(1, 3, 2, row(0)));
-    at(4, act(0, 5, 1, row(0)));
-    at(50, rd(1, 3, 2, row(0), 0));
-    at(62, wr(0, 5, 1, row(0), 0));
-    at(250, preab(0));
-    at(251, preab(1));
-    end_case(RULE_RTW, 1);
-
-    begin_case("tRTW across ranks, WR at the limit", 2);
-    at(0, act(0, 0, 0, row(0)));
-    at(4, act(1, 0, 0, row(0)));
-    at(50, rd(0, 0, 0, row(0), 0));
-    at(64, wr(1, 0, 0, row(0), 0));
-    at(250, preab(0));
-    at(251, preab(1));
-    end_legal();
+    column_pair(2, rd(0, 0, 0, 0, 0), wr(1, 0, 0, 0, 0), 50, 13, 250, RULE_RTW, 1'b1,
+                "tRTW across ranks, WR one clock early");
+    column_pair(2, rd(1, 3, 2, 0, 0), wr(0, 5, 1, 0, 0), 50, 12, 250, RULE_RTW, 1'b1,
+                "tRTW across ranks, WR two clocks early");
+    column_pair(2, rd(0, 0, 0, 0, 0), wr(1, 0, 0, 0, 0), 50, 14, 250, RULE_RTW, 1'b0,
+                "tRTW across ranks, WR at the limit");
 
     begin_case("tRTW across ranks, later RD of the same rank counts", 0);
     at(0, act(0, 0, 0, row(0)));
@@ -908,23 +783,10 @@ module tb_epm_ddr5_model;
     timing <= short_rtw;
     @(negedge clk);
 
-    begin_case("tRTW 8, rank switch RD to WR one clock early", 0);
-    at(0, act(0, 0, 0, row(0)));
-    at(4, act(1, 0, 0, row(0)));
-    at(50, rd(0, 0, 0, row(0), 0));
-    at(61, wr(1, 0, 0, row(0), 0));
-    at(250, preab(0));
-    at(251, preab(1));
-    end_case(RULE_DATA_BUS, 1);
-
-    begin_case("tRTW 8, rank switch RD to WR at the limit", 0);
-    at(0, act(0, 0, 0, row(0)));
-    at(4, act(1, 0, 0, row(0)));
-    at(50, rd(0, 0, 0, row(0), 0));
-    at(62, wr(1, 0, 0, row(0), 0));
-    at(250, preab(0));
-    at(251, preab(1));
-    end_legal();
+    column_pair(0, rd(0, 0, 0, 0, 0), wr(1, 0, 0, 0, 0), 50, 11, 250, RULE_DATA_BUS, 1'b1,
+                "tRTW 8, rank switch RD to WR one clock early");
+    column_pair(0, rd(0, 0, 0, 0, 0), wr(1, 0, 0, 0, 0), 50, 12, 250, RULE_DATA_BUS, 1'b0,
+                "tRTW 8, rank switch RD to WR at the limit");
 
     timing <= ref_timing();
     @(negedge clk);
