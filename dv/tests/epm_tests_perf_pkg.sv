@@ -513,6 +513,52 @@ package epm_tests_perf_pkg;
       end
     endtask
 
+    // Attempts, and the attempts taken again, of quiet_sample
+    int idle_attempts;
+    int idle_busy;
+    int idle_skipped;
+
+    // One accepted idle sample. Attempt n reads for hosts[n % size] with
+    // classes[n % size]. An attempt that saw another ACT or a WR on its rank
+    // counts in idle_busy and one with a refresh ahead of its data in
+    // idle_skipped, and either is taken again. accepted stays clear once
+    // attempt_limit attempts have been made or no line could be picked.
+    task quiet_sample(input int hosts[$], input epm_class_e classes[$], input int attempt_limit,
+                      output bit accepted, output real front, output real back, output real total);
+      epm_haddr_t addr;
+      epm_class_e cls;
+      bit         picked;
+      bit         found;
+      int         refresh;
+      int         writes;
+      int         host;
+      int         sc;
+      int         rank;
+      int         acts;
+      int         wrs;
+      accepted = 1'b0;
+      while (!accepted && idle_attempts < attempt_limit) begin
+        host = hosts[idle_attempts % hosts.size()];
+        cls  = classes[idle_attempts % classes.size()];
+        pick_line(host, addr, picked, sc, rank);
+        if (!picked) begin
+          epm_log::error($sformatf("no quiet rank with a closed bank for host %0d within %0d cycles",
+                                   host, PICK_LIMIT));
+          return;
+        end
+        idle_attempts++;
+        acts = act_count[sc][rank];
+        wrs  = wr_count[sc][rank];
+        idle_read(host, cls, addr, found, front, back, total, refresh, writes);
+        acts = act_count[sc][rank] - acts;
+        wrs  = wr_count[sc][rank] - wrs;
+        env.wait_cycles(400 + random.range(0, 11));
+        if (!found || acts != 1 || wrs != 0) idle_busy++;
+        else if (refresh != 0) idle_skipped++;
+        else accepted = 1'b1;
+      end
+    endtask
+
     // ------------------------------------------------------------------------
     // Idle figure of the latency-class targets
     // ------------------------------------------------------------------------
@@ -533,55 +579,25 @@ package epm_tests_perf_pkg;
     // sample_regions must hold cleared regions of the host on both ranks,
     // because the clear keeps one rank busy at a time.
     task idle_figure(input int host, output real idle, output int samples);
-      epm_haddr_t addr;
-      bit         picked;
-      bit         found;
-      real        front;
-      real        back;
-      real        total;
-      int         refresh;
-      int         writes;
-      int         sc;
-      int         rank;
-      int         acts;
-      int         wrs;
-      int         attempts;
-      int         busy;
-      int         skipped;
-      int         phase;
-      int         phase_samples[HOST_PHASES];
-      bit         every_phase;
-      string      counts;
-      idle        = 0.0;
-      samples     = 0;
-      attempts    = 0;
-      busy        = 0;
-      skipped     = 0;
-      every_phase = 1'b0;
+      bit    accepted;
+      real   front;
+      real   back;
+      real   total;
+      int    phase;
+      int    phase_samples[HOST_PHASES];
+      bit    every_phase;
+      string counts;
+      idle          = 0.0;
+      samples       = 0;
+      idle_attempts = 0;
+      idle_busy     = 0;
+      idle_skipped  = 0;
+      every_phase   = 1'b0;
       foreach (phase_samples[index]) phase_samples[index] = 0;
       traffic_quiet = 1'b1;
-      while ((samples < IDLE_WANTED || !every_phase) && attempts < IDLE_ATTEMPTS) begin
-        pick_line(host, addr, picked, sc, rank);
-        if (!picked) begin
-          epm_log::error($sformatf("no rank free of other traffic with a closed bank within %0d cycles",
-                                   PICK_LIMIT));
-          break;
-        end
-        attempts++;
-        acts = act_count[sc][rank];
-        wrs  = wr_count[sc][rank];
-        idle_read(host, CLASS_LAT, addr, found, front, back, total, refresh, writes);
-        acts = act_count[sc][rank] - acts;
-        wrs  = wr_count[sc][rank] - wrs;
-        env.wait_cycles(400 + random.range(0, 11));
-        if (!found || acts != 1 || wrs != 0) begin
-          busy++;
-          continue;
-        end
-        if (refresh != 0) begin
-          skipped++;
-          continue;
-        end
+      while (samples < IDLE_WANTED || !every_phase) begin
+        quiet_sample('{host}, '{CLASS_LAT}, IDLE_ATTEMPTS, accepted, front, back, total);
+        if (!accepted) break;
         samples++;
         if (total > idle) idle = total;
         phase = int'(longint'($floor(idle_sent / HOST_PERIOD_PS + 0.25)) % HOST_PHASES);
@@ -592,9 +608,9 @@ package epm_tests_perf_pkg;
       counts = "";
       foreach (phase_samples[index]) counts = {counts, $sformatf(" %0d", phase_samples[index])};
       epm_log::info($sformatf("idle figure %.2f cycles from %0d samples, by host clock phase%s; of %0d attempts, %0d met a write or an open bank after the pick and %0d a refresh",
-                              idle, samples, counts, attempts, busy, skipped));
+                              idle, samples, counts, idle_attempts, idle_busy, idle_skipped));
       if (samples < IDLE_WANTED) begin
-        epm_log::error($sformatf("only %0d idle samples in %0d attempts", samples, attempts));
+        epm_log::error($sformatf("only %0d idle samples in %0d attempts", samples, idle_attempts));
       end
       if (!every_phase) begin
         epm_log::error($sformatf("idle samples missed a host clock phase (samples by phase%s)",
@@ -641,25 +657,13 @@ package epm_tests_perf_pkg;
     endfunction
 
     virtual task run();
-      epm_haddr_t addr;
-      bit         found;
-      bit         picked;
-      real        front;
-      real        back;
-      real        total;
-      int         refresh;
-      int         writes;
-      real        worst;
-      real        worst_total;
-      int         samples;
-      int         attempts;
-      int         busy;
-      int         skipped;
-      int         host;
-      int         sc;
-      int         rank;
-      int         acts;
-      int         wrs;
+      bit  accepted;
+      real front;
+      real back;
+      real total;
+      real worst;
+      real worst_total;
+      int  samples;
       use_queues();
       env.bring_up();
       fork
@@ -679,36 +683,16 @@ package epm_tests_perf_pkg;
       // so no zero write opens its bank or holds its ACT. A refresh of the
       // rank still makes a sample not idle, and a zero write that reaches
       // the rank after the pick does too, and such a sample is taken again.
-      worst       = 0.0;
-      worst_total = 0.0;
-      samples     = 0;
-      attempts    = 0;
-      busy        = 0;
-      skipped     = 0;
-      while (samples < SAMPLES_WANTED && attempts < ATTEMPT_LIMIT) begin
-        host = mem(attempts);
-        pick_line(host, addr, picked, sc, rank);
-        if (!picked) begin
-          epm_log::error($sformatf("no quiet rank with a closed bank for host %0d within %0d cycles",
-                                   host, PICK_LIMIT));
-          break;
-        end
-        attempts++;
-        acts = act_count[sc][rank];
-        wrs  = wr_count[sc][rank];
-        idle_read(host, attempts % 2 ? CLASS_LAT : CLASS_BW, addr, found, front, back, total,
-                  refresh, writes);
-        acts = act_count[sc][rank] - acts;
-        wrs  = wr_count[sc][rank] - wrs;
-        env.wait_cycles(400 + random.range(0, 11));
-        if (!found || acts != 1 || wrs != 0) begin
-          busy++;
-          continue;
-        end
-        if (refresh != 0) begin
-          skipped++;
-          continue;
-        end
+      worst         = 0.0;
+      worst_total   = 0.0;
+      samples       = 0;
+      idle_attempts = 0;
+      idle_busy     = 0;
+      idle_skipped  = 0;
+      while (samples < SAMPLES_WANTED) begin
+        quiet_sample(env.mem_hosts, '{CLASS_LAT, CLASS_BW}, ATTEMPT_LIMIT, accepted, front, back,
+                     total);
+        if (!accepted) break;
         samples++;
         if (front + back > worst) worst = front + back;
         if (total > worst_total) worst_total = total;
@@ -716,12 +700,14 @@ package epm_tests_perf_pkg;
       epm_log::info($sformatf("idle closed-bank latency: worst %.2f core cycles added over %0d samples, limit %.0f",
                               worst, samples, IDLE_LIMIT_CYCLES));
       epm_log::info($sformatf("worst idle request-to-response time %.2f core cycles; of %0d attempts, %0d met a write or an open bank after the pick and %0d a refresh, and were taken again",
-                              worst_total, attempts, busy, skipped));
+                              worst_total, idle_attempts, idle_busy, idle_skipped));
       if (samples < SAMPLES_WANTED) begin
-        epm_log::error($sformatf("only %0d idle latency samples in %0d attempts", samples, attempts));
+        epm_log::error($sformatf("only %0d idle latency samples in %0d attempts", samples,
+                                 idle_attempts));
       end
-      if (busy > attempts / 4) begin
-        epm_log::error($sformatf("%0d of %0d samples met other traffic on their rank", busy, attempts));
+      if (idle_busy > idle_attempts / 4) begin
+        epm_log::error($sformatf("%0d of %0d samples met other traffic on their rank", idle_busy,
+                                 idle_attempts));
       end
       if (worst > IDLE_LIMIT_CYCLES) begin
         epm_log::error($sformatf("idle closed-bank latency %.2f cycles is over the limit of %.0f",
