@@ -152,6 +152,17 @@ package epm_test_base_pkg;
       end
     endtask
 
+    // Wait until the driver has sent a queued request
+    task wait_sent(input epm_host_req req);
+      int waited;
+      waited = 0;
+      while (req.port < 0) begin
+        env.wait_cycles(1);
+        waited++;
+        if (waited > 20000) $fatal(1, "%s was never sent", req.text());
+      end
+    endtask
+
     function epm_pending req_item(input epm_host_req req);
       epm_pending item;
       item = env.sb.inflight[host_of(req)][req.tag];

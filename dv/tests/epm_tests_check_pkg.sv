@@ -582,16 +582,6 @@ package epm_tests_check_pkg;
       return req;
     endfunction
 
-    local task wait_sent(input epm_host_req req);
-      int waited;
-      waited = 0;
-      while (req.port < 0) begin
-        env.wait_cycles(1);
-        waited++;
-        if (waited > 20000) $fatal(1, "%s was never sent", req.text());
-      end
-    endtask
-
     // The agent flags a credit held beyond those advertised when it arrives
     local task wait_credits(input int host, input epm_class_e cls, input string when);
       epm_host_agent agent;

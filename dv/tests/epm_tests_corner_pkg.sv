@@ -180,16 +180,6 @@ package epm_tests_corner_pkg;
       env.wait_quiet(timeout_cycles);
     endtask
 
-    task wait_sent(input epm_host_req req);
-      int waited;
-      waited = 0;
-      while (req.port < 0) begin
-        env.wait_cycles(1);
-        waited++;
-        if (waited > 20000) $fatal(1, "%s was never sent", req.text());
-      end
-    endtask
-
     task wait_host_cycles(input int host, input int cycles);
       int vif_index;
       vif_index = env.switched ? env.lane_of(host) : env.agent_of(host).port;
