@@ -67,6 +67,18 @@ package epm_host_agent_pkg;
     endfunction
   endclass
 
+  // Message or credit seen on a lane, numbered by the host cycle it was
+  // present in
+  typedef struct {
+    longint           cycle;
+    int               lane;
+    bit               credit;
+    int               host;
+    int               cls;
+    int               tag;
+    logic [OPC_W-1:0] opcode;
+  } epm_lane_event_t;
+
   // Response slot freed by the host at a given time
   typedef struct {
     realtime at;
@@ -123,6 +135,13 @@ package epm_host_agent_pkg;
     int                 credits_spent[MAX_HOSTS][2];
     // Largest excess of held over advertised credits reported so far
     int                 excess_seen  [MAX_HOSTS][2];
+    // Host edges seen. The host cycle that begins at an edge carries the
+    // count of that edge.
+    longint             host_cycle;
+    realtime            cycle_start;
+    // Messages and credits of every lane while log_lanes is set
+    bit                 log_lanes;
+    epm_lane_event_t    lane_events[$];
 
     // ---- Observations ----
     int                 sent_count;
@@ -148,6 +167,9 @@ package epm_host_agent_pkg;
       ready_rises = 0;
       paused      = 1'b0;
       log_returns = 1'b0;
+      log_lanes   = 1'b0;
+      host_cycle  = 0;
+      cycle_start = 0.0;
       foreach (credit_limit[host, cls]) credit_limit[host][cls] = 0;
       foreach (host_rsp_slots[host]) host_rsp_slots[host] = -1;
       foreach (waiting[lane]) waiting[lane] = null;
@@ -222,7 +244,10 @@ package epm_host_agent_pkg;
 
     local function void cycle();
       realtime now;
-      now = $realtime;
+      now         = $realtime;
+      host_cycle++;
+      cycle_start = now;
+      if (log_lanes) watch_lanes();
 
       // The outputs mean nothing until the host side has seen its reset
       if (vif[0].cb.rst_n !== 1'b1 || vif[0].cb.port_ready !== 1'b1) begin
@@ -377,6 +402,17 @@ package epm_host_agent_pkg;
       end
     endfunction
 
+    local function epm_req_msg_t message(input epm_host_req req);
+      epm_req_msg_t msg;
+      msg.opcode = req.opcode;
+      msg.host   = req.host;
+      msg.tag    = epm_tag_t'(req.tag);
+      msg.cls    = req.cls;
+      msg.addr   = req.addr;
+      msg.data   = req.data;
+      return msg;
+    endfunction
+
     local function int free_tag(input int host);
       int start;
       int tag;
@@ -391,31 +427,23 @@ package epm_host_agent_pkg;
     // A probe holds no credit and marks no tag, so the scoreboard expects no
     // response to it.
     local function void send_probe(input epm_host_req req, input realtime now);
-      epm_req_msg_t msg;
-      int           lane;
+      int lane;
       lane          = (req.lane < 0) ? 0 : req.lane;
       req.no_credit = 1'b1;
       req.port      = port;
       req.lane      = lane;
       req.sent      = now;
       if (direct && !req.keep_host) req.host = epm_host_t'(port);
-      msg.opcode = req.opcode;
-      msg.host   = req.host;
-      msg.tag    = epm_tag_t'(req.tag);
-      msg.cls    = req.cls;
-      msg.addr   = req.addr;
-      msg.data   = req.data;
       vif[lane].cb.req_valid <= 1'b1;
-      vif[lane].cb.req_msg   <= msg;
+      vif[lane].cb.req_msg   <= message(req);
       sb.sent(port, lane, req);
     endfunction
 
     local function void send_request(input int lane, input realtime now);
-      epm_req_msg_t msg;
-      epm_host_req  req;
-      int           cls;
-      int           host;
-      int           tag;
+      epm_host_req req;
+      int          cls;
+      int          host;
+      int          tag;
       vif[lane].cb.req_valid <= 1'b0;
       if (waiting[lane] == null && urgent.size() != 0 && (urgent[0].lane < 0 ||
                                                           urgent[0].lane == lane)) begin
@@ -458,17 +486,104 @@ package epm_host_agent_pkg;
         first_send_host  = host;
         first_send_class = cls;
       end
-      msg.opcode = req.opcode;
-      msg.host   = req.host;
-      msg.tag    = epm_tag_t'(tag);
-      msg.cls    = req.cls;
-      msg.addr   = req.addr;
-      msg.data   = req.data;
       vif[lane].cb.req_valid <= 1'b1;
-      vif[lane].cb.req_msg   <= msg;
+      vif[lane].cb.req_msg   <= message(req);
       sent_count++;
       sb.sent(port, lane, req);
       waiting[lane] = null;
+    endfunction
+
+    // ========================================================================
+    // Exact host cycles
+    // ========================================================================
+
+    local function void watch_lanes();
+      epm_lane_event_t seen;
+      epm_req_msg_t    msg;
+      epm_credit_t     credit;
+      for (int lane = 0; lane < lanes; lane++) begin
+        if (vif[lane].mon_cb.req_valid === 1'b1) begin
+          msg         = vif[lane].mon_cb.req_msg;
+          seen.cycle  = host_cycle - 1;
+          seen.lane   = lane;
+          seen.credit = 1'b0;
+          seen.host   = lane_host(lane, msg.host);
+          seen.cls    = int'(msg.cls);
+          seen.tag    = int'(msg.tag);
+          seen.opcode = msg.opcode;
+          lane_events.push_back(seen);
+        end
+        if (vif[lane].mon_cb.req_credit_valid === 1'b1) begin
+          credit      = vif[lane].mon_cb.req_credit;
+          seen.cycle  = host_cycle - 1;
+          seen.lane   = lane;
+          seen.credit = 1'b1;
+          seen.host   = lane_host(lane, credit.host);
+          seen.cls    = int'(credit.cls);
+          seen.tag    = -1;
+          seen.opcode = '0;
+          lane_events.push_back(seen);
+        end
+      end
+    endfunction
+
+    // Returns in the middle of the first host cycle in which a credit of the
+    // host and class is presented, with its lane, or with lane -1 after the
+    // timeout. A message can still be placed in that cycle with send_now.
+    task wait_presented(input int host, input epm_class_e cls, input int timeout_cycles,
+                        output int lane, output longint cycle);
+      epm_credit_t credit;
+      lane  = -1;
+      cycle = -1;
+      for (int waited = 0; waited <= timeout_cycles; waited++) begin
+        @(negedge vif[0].i_clk);
+        for (int index = 0; index < lanes; index++) begin
+          credit = vif[index].req_credit;
+          if (vif[index].req_credit_valid === 1'b1 && lane_host(index, credit.host) == host &&
+              credit.cls == cls) begin
+            lane  = index;
+            cycle = host_cycle;
+            return;
+          end
+        end
+      end
+    endtask
+
+    // Places a message in the current host cycle from the middle of it. The
+    // credits held are those presented before this cycle, so a credit
+    // presented in this cycle does not pay for the message, which then goes
+    // without a credit.
+    function void send_now(input int lane, input epm_host_req req);
+      int host;
+      int cls;
+      if (vif[lane].req_valid === 1'b1) begin
+        epm_log::error($sformatf("port %0d lane %0d already carries a message in host cycle %0d",
+                                 port, lane, host_cycle));
+        return;
+      end
+      if (direct && !req.keep_host) req.host = epm_host_t'(port);
+      host = direct ? port : int'(req.host);
+      cls  = int'(req.cls);
+      if (req.tag < 0) req.tag = free_tag(host);
+      if (req.tag < 0) begin
+        epm_log::error($sformatf("port %0d host %0d has no free tag for %s", port, host, req.text()));
+        return;
+      end
+      req.no_credit = credits[host][cls] == 0;
+      req.port      = port;
+      req.lane      = lane;
+      req.sent      = cycle_start;
+      req.number    = sent_count;
+      if (!req.no_credit) begin
+        credits[host][cls]--;
+        credits_spent[host][cls]++;
+        if (tag_busy[host][req.tag] == 0) tags_in_use++;
+        tag_busy[host][req.tag]++;
+      end
+      vif[lane].req_valid = 1'b1;
+      vif[lane].req_msg   = message(req);
+      sent_count++;
+      sb.sent(port, lane, req);
     endfunction
   endclass
 

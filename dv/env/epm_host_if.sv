@@ -25,4 +25,10 @@ interface epm_host_if
     input req_credit_valid, req_credit, rsp_valid, rsp_msg, port_ready, rst_n;
   endclocking
 
+  // Both request directions, sampled at the edge that ends their host cycle
+  clocking mon_cb @(posedge i_clk);
+    default input #1step;
+    input req_valid, req_msg, req_credit_valid, req_credit;
+  endclocking
+
 endinterface
