@@ -6,24 +6,25 @@
 TOP_TESTS += direct_regs_unlisted_bits
 direct_regs_unlisted_bits_BUILD := direct
 direct_regs_unlisted_bits_ARGS  := +test=regs_unlisted +verilator+seed+9201 $(TOP_RUN)
-# Known failure: FWQ_DATA keeps bits 31:28, which the specification does not list
-
 
 TOP_TESTS += switched_regs_unlisted_bits
 switched_regs_unlisted_bits_BUILD := switched
 switched_regs_unlisted_bits_ARGS  := +test=regs_unlisted +verilator+seed+9202 $(TOP_RUN)
-# Known failure: FWQ_DATA keeps bits 31:28, which the specification does not list
-
 
 # ---- Message sent without a request credit ----
 TOP_TESTS += direct_credit_overrun
 direct_credit_overrun_BUILD := direct
 direct_credit_overrun_ARGS  := +test=credit_overrun +verilator+seed+9203 $(TOP_RUN)
-# Known failure: a message past the credits is answered once the earlier ones have been admitted
-
 
 TOP_TESTS += switched_credit_overrun
 switched_credit_overrun_BUILD := switched
 switched_credit_overrun_ARGS  := +test=credit_overrun +verilator+seed+9204 $(TOP_RUN)
-# Known failure: a message past the credits is answered once the earlier ones have been admitted
 
+# ---- Message in the host cycle in which its credit is presented ----
+TOP_TESTS += direct_credit_same_cycle
+direct_credit_same_cycle_BUILD := direct
+direct_credit_same_cycle_ARGS  := +test=credit_same_cycle +verilator+seed+9205 $(TOP_RUN)
+
+TOP_TESTS += switched_credit_same_cycle
+switched_credit_same_cycle_BUILD := switched
+switched_credit_same_cycle_ARGS  := +test=credit_same_cycle +verilator+seed+9206 $(TOP_RUN)

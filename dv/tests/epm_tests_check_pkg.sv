@@ -569,8 +569,8 @@ package epm_tests_check_pkg;
                        class_name(item.cls), earlier, item.lane_first, item.lane_over);
     endfunction
 
-    local function epm_host_req directed(input int host, input epm_class_e cls, input int tag,
-                                         input int lane, input int line);
+    protected function epm_host_req directed(input int host, input epm_class_e cls, input int tag,
+                                             input int lane, input int line);
       epm_host_req   req;
       epm_host_agent agent;
       req      = new(OPC_READ, cls, own_line(0, line));
@@ -583,7 +583,7 @@ package epm_tests_check_pkg;
     endfunction
 
     // The agent flags a credit held beyond those advertised when it arrives
-    local task wait_credits(input int host, input epm_class_e cls, input string when);
+    protected task wait_credits(input int host, input epm_class_e cls, input string when);
       epm_host_agent agent;
       int            waited;
       agent  = env.agent_of(host);
@@ -595,7 +595,8 @@ package epm_tests_check_pkg;
       expect_credits(host, cls, when);
     endtask
 
-    local function void expect_credits(input int host, input epm_class_e cls, input string when);
+    protected function void expect_credits(input int host, input epm_class_e cls,
+                                           input string when);
       epm_host_agent agent;
       agent = env.agent_of(host);
       if (agent.credits[host][cls] != agent.credit_limit[host][cls]) begin
@@ -607,7 +608,7 @@ package epm_tests_check_pkg;
       end
     endfunction
 
-    local task expect_protocol(input bit expected, input string when);
+    protected task expect_protocol(input bit expected, input string when);
       logic [31:0] status;
       env.apb.read(REG_INT_STATUS, status);
       if (status[IRQ_PROTOCOL] != expected) begin
@@ -617,7 +618,7 @@ package epm_tests_check_pkg;
     endtask
 
     // Admission held for the host, or its settings restored
-    local task hold(input int host, input epm_class_e cls, input bit on);
+    protected task hold(input int host, input epm_class_e cls, input bit on);
       epm_host_setup setup;
       setup = env.setup.host[host];
       if (cls == CLASS_LAT) begin
@@ -755,19 +756,11 @@ package epm_tests_check_pkg;
       end
     endtask
 
-    virtual task run();
-      epm_overrun_case_t cases[4];
-      epm_host_agent     agent;
-      int                only;
-      epm_host_req       clear;
-      epm_host_req       clears[$];
-
-      // Four credits of the bandwidth class, so that the admitted case
-      // spends them faster than the first one can come back
-      if (!env.switched) env.setup.host[mem(1)].qos.credits_bw = 6'd4;
-      env.bring_up();
-
-      // Region 0 of every memory host cleared on demand
+    // Region 0 of every memory host cleared on demand
+    protected task clear_regions();
+      epm_host_agent agent;
+      epm_host_req   clear;
+      epm_host_req   clears[$];
       foreach (env.mem_hosts[index]) begin
         clear      = new(OPC_WRITE, CLASS_BW, own_line(0, 1023), random.line());
         clear.host = epm_host_t'(mem(index));
@@ -776,6 +769,17 @@ package epm_tests_check_pkg;
         clears.push_back(clear);
       end
       foreach (clears[index]) wait_answer(clears[index], 80000);
+    endtask
+
+    virtual task run();
+      epm_overrun_case_t cases[4];
+      int                only;
+
+      // Four credits of the bandwidth class, so that the admitted case
+      // spends them faster than the first one can come back
+      if (!env.switched) env.setup.host[mem(1)].qos.credits_bw = 6'd4;
+      env.bring_up();
+      clear_regions();
 
       cases[0] = '{mem(0), CLASS_LAT, 1'b0, 0, 0};
       cases[1] = '{mem(1), CLASS_BW, 1'b0, 1, 0};
@@ -795,16 +799,320 @@ package epm_tests_check_pkg;
   endclass
 
   // ==========================================================================
+  // Message in the host cycle of its credit
+  // ==========================================================================
+
+  typedef struct {
+    int         host;
+    epm_class_e cls;
+  } epm_same_cycle_case_t;
+
+  // Each round brings one host to zero credits of one class with reads held
+  // in the pool, then lifts the hold. In the drop round a write goes in the
+  // host cycle in which the first of their credits is presented, and a read
+  // of the same line and tag follows in the next host cycle. The read
+  // returns the line's older data only if the write was dropped without
+  // marking its tag. The control round sends the read alone, one host cycle
+  // after the presentation.
+  class epm_test_credit_same_cycle extends epm_test_credit_overrun;
+    localparam int LINE_BASE       = 100;
+    localparam int HOLD_CYCLES     = 120;
+    localparam int PRESENT_TIMEOUT = 2000;
+
+    epm_host_req held[$];
+
+    function new(input epm_env env);
+      super.new(env);
+    endfunction
+
+    local function string case_text(input epm_same_cycle_case_t item);
+      return $sformatf("host %0d %s class on lane %0d", item.host, class_name(item.cls),
+                       env.lane_of(item.host));
+    endfunction
+
+    local function epm_host_req write_line(input int host, input int line);
+      epm_host_req   req;
+      epm_host_agent agent;
+      req      = new(OPC_WRITE, CLASS_BW, own_line(0, line), random.line());
+      req.host = epm_host_t'(host);
+      req.lane = env.switched ? env.lane_of(host) : -1;
+      agent    = env.agent_of(host);
+      agent.urgent.push_back(req);
+      return req;
+    endfunction
+
+    // Host cycle of the first message of the host with this tag and opcode
+    local function longint request_cycle(input epm_host_agent agent, input int host, input int tag,
+                                         input logic [OPC_W-1:0] opcode, output int lane);
+      lane = -1;
+      foreach (agent.lane_events[index]) begin
+        if (!agent.lane_events[index].credit && agent.lane_events[index].host == host &&
+            agent.lane_events[index].tag == tag && agent.lane_events[index].opcode == opcode) begin
+          lane = agent.lane_events[index].lane;
+          return agent.lane_events[index].cycle;
+        end
+      end
+      return -1;
+    endfunction
+
+    local function bit credit_in(input epm_host_agent agent, input int host, input epm_class_e cls,
+                                 input longint cycle);
+      foreach (agent.lane_events[index]) begin
+        if (agent.lane_events[index].credit && agent.lane_events[index].host == host &&
+            agent.lane_events[index].cls == int'(cls) && agent.lane_events[index].cycle == cycle) begin
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    local function bit request_in(input epm_host_agent agent, input int host, input longint cycle);
+      foreach (agent.lane_events[index]) begin
+        if (!agent.lane_events[index].credit && agent.lane_events[index].host == host &&
+            agent.lane_events[index].cycle == cycle) begin
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // A message seen by the lane monitor in the expected host cycle and lane
+    local function void expect_request(input epm_host_agent agent, input int host, input int tag,
+                                       input logic [OPC_W-1:0] opcode, input int lane,
+                                       input longint cycle, input string what);
+      longint seen;
+      int     seen_lane;
+      seen = request_cycle(agent, host, tag, opcode, seen_lane);
+      if (seen != cycle || seen_lane != lane) begin
+        epm_log::error($sformatf("%s seen in host cycle %0d on lane %0d, expected cycle %0d on lane %0d",
+                                 what, seen, seen_lane, cycle, lane));
+      end else begin
+        epm_log::info($sformatf("%s seen in host cycle %0d on lane %0d", what, seen, seen_lane));
+      end
+    endfunction
+
+    // Every credit of the class spent on reads while admission is held, so
+    // that their credits come back only once the hold is lifted
+    local task spend_held(input epm_same_cycle_case_t item, input string what);
+      epm_host_agent agent;
+      int            limit;
+      agent = env.agent_of(item.host);
+      limit = agent.credit_limit[item.host][item.cls];
+      wait_credits(item.host, item.cls, {"before ", what});
+      hold(item.host, item.cls, 1'b1);
+      held.delete();
+      for (int index = 0; index < limit; index++) begin
+        held.push_back(directed(item.host, item.cls, index, env.lane_of(item.host), index));
+      end
+      wait_sent(held[$]);
+      env.wait_cycles(HOLD_CYCLES);
+      if (agent.credits[item.host][item.cls] != 0) begin
+        epm_log::error($sformatf("%s: %0d credits came back while admission was held", what,
+                                 agent.credits[item.host][item.cls]));
+      end
+    endtask
+
+    local task expect_outcome(input epm_same_cycle_case_t item, input epm_host_req read,
+                              input epm_host_req older, input int answered, input string what);
+      int limit;
+      int count;
+      foreach (held[index]) wait_answer(held[index]);
+      wait_answer(read);
+      env.wait_cycles(200);
+      limit = env.agent_of(item.host).credit_limit[item.host][item.cls];
+      if (read.rsp_status != STS_OK) begin
+        epm_log::error($sformatf("%s: read of tag %0d answered %s", what, read.tag,
+                                 read.rsp_status.name()));
+      end else if (read.rsp_data != older.data) begin
+        epm_log::error($sformatf("%s: read of tag %0d did not return the data of the earlier write",
+                                 what, read.tag));
+      end
+      count = env.sb.host_answered[item.host] - answered;
+      if (count != limit + 1) begin
+        epm_log::error($sformatf("%s: %0d responses to %0d held reads and the later read",
+                                 what, count, limit));
+      end
+    endtask
+
+    local task run_drop(input epm_same_cycle_case_t item, input epm_host_req older);
+      epm_host_agent agent;
+      epm_host_req   drop;
+      epm_host_req   read;
+      int            lane;
+      int            limit;
+      int            credit_lane;
+      longint        cycle;
+      int            answered;
+      int            malformed;
+      string         what;
+      agent = env.agent_of(item.host);
+      lane  = env.lane_of(item.host);
+      limit = agent.credit_limit[item.host][item.cls];
+      what  = {"drop round, ", case_text(item)};
+      epm_log::info($sformatf("%s, %0d credits", what, limit));
+
+      env.apb.write(REG_INT_STATUS, 32'(1) << IRQ_PROTOCOL);
+      expect_protocol(1'b0, {"before the ", what});
+      env.fw.read_counter(REG_ERR_MALFORM, malformed);
+      spend_held(item, what);
+      answered = env.sb.host_answered[item.host];
+
+      // The read waits in the driver for the next credit
+      read      = directed(item.host, item.cls, limit, lane, int'(older.addr[9:0]));
+      drop      = new(OPC_WRITE, item.cls, older.addr, random.line());
+      drop.host = epm_host_t'(item.host);
+      drop.tag  = limit;
+      agent.lane_events.delete();
+      agent.log_lanes = 1'b1;
+      fork
+        hold(item.host, item.cls, 1'b0);
+        begin
+          agent.wait_presented(item.host, item.cls, PRESENT_TIMEOUT, credit_lane, cycle);
+          if (credit_lane >= 0) agent.send_now(lane, drop);
+        end
+      join
+
+      if (credit_lane < 0) begin
+        epm_log::error($sformatf("%s: no credit presented within %0d host cycles of the hold's end",
+                                 what, PRESENT_TIMEOUT));
+      end else if (!drop.no_credit) begin
+        epm_log::error($sformatf("%s: the host held a credit when the next one was presented, so the write went with one",
+                                 what));
+      end else begin
+        epm_log::info($sformatf("%s: credit presented on lane %0d in host cycle %0d, write without a credit sent in it",
+                                what, credit_lane, cycle));
+      end
+      expect_outcome(item, read, older, answered, what);
+      agent.log_lanes = 1'b0;
+
+      // Both messages in the host cycles intended, as the lane monitor saw them
+      if (credit_lane >= 0) begin
+        if (!credit_in(agent, item.host, item.cls, cycle)) begin
+          epm_log::error($sformatf("%s: lane monitor saw no credit in host cycle %0d", what, cycle));
+        end
+        expect_request(agent, item.host, limit, OPC_WRITE, lane, cycle,
+                       {what, ": write without a credit"});
+        expect_request(agent, item.host, limit, OPC_READ, lane, cycle + 1, {what, ": read"});
+      end
+
+      expect_protocol(1'b1, {"after the ", what});
+      env.apb.write(REG_INT_STATUS, 32'(1) << IRQ_PROTOCOL);
+      expect_protocol(1'b0, {"once cleared after the ", what});
+      expect_counter(REG_ERR_MALFORM, malformed, "MALFORMED");
+      wait_credits(item.host, item.cls, {"after the ", what});
+      env.wait_cycles(200);
+      expect_credits(item.host, item.cls, {"200 cycles after the ", what});
+    endtask
+
+    local task run_control(input epm_same_cycle_case_t item, input epm_host_req older);
+      epm_host_agent agent;
+      epm_host_req   read;
+      int            lane;
+      int            limit;
+      int            credit_lane;
+      longint        cycle;
+      int            held_credits;
+      int            answered;
+      string         what;
+      agent = env.agent_of(item.host);
+      lane  = env.lane_of(item.host);
+      limit = agent.credit_limit[item.host][item.cls];
+      what  = {"control round, ", case_text(item)};
+      epm_log::info($sformatf("%s, %0d credits", what, limit));
+
+      spend_held(item, what);
+      answered = env.sb.host_answered[item.host];
+      read     = directed(item.host, item.cls, limit, lane, int'(older.addr[9:0]));
+      agent.lane_events.delete();
+      agent.log_lanes = 1'b1;
+      fork
+        hold(item.host, item.cls, 1'b0);
+        begin
+          agent.wait_presented(item.host, item.cls, PRESENT_TIMEOUT, credit_lane, cycle);
+          held_credits = agent.credits[item.host][item.cls];
+        end
+      join
+
+      if (credit_lane < 0) begin
+        epm_log::error($sformatf("%s: no credit presented within %0d host cycles of the hold's end",
+                                 what, PRESENT_TIMEOUT));
+      end else if (held_credits != 0) begin
+        epm_log::error($sformatf("%s: the host held %0d credits when the next one was presented",
+                                 what, held_credits));
+      end else begin
+        epm_log::info($sformatf("%s: credit presented on lane %0d in host cycle %0d, no credit held before it",
+                                what, credit_lane, cycle));
+      end
+      expect_outcome(item, read, older, answered, what);
+      agent.log_lanes = 1'b0;
+
+      if (credit_lane >= 0) begin
+        if (!credit_in(agent, item.host, item.cls, cycle)) begin
+          epm_log::error($sformatf("%s: lane monitor saw no credit in host cycle %0d", what, cycle));
+        end
+        if (request_in(agent, item.host, cycle)) begin
+          epm_log::error($sformatf("%s: a message of the host in host cycle %0d, that of the credit",
+                                   what, cycle));
+        end
+        expect_request(agent, item.host, limit, OPC_READ, lane, cycle + 1, {what, ": read"});
+      end
+      expect_protocol(1'b0, {"after the ", what});
+      wait_credits(item.host, item.cls, {"after the ", what});
+      env.wait_cycles(200);
+      expect_credits(item.host, item.cls, {"200 cycles after the ", what});
+    endtask
+
+    virtual task run();
+      epm_same_cycle_case_t cases[$];
+      epm_host_req          drop_older[$];
+      epm_host_req          control_older[$];
+
+      env.bring_up();
+      clear_regions();
+
+      // Both classes on every memory host, which in the switched build puts
+      // two hosts on each lane. The lines read later get known data first.
+      for (int cls = 0; cls < 2; cls++) begin
+        foreach (env.mem_hosts[index]) cases.push_back('{mem(index), epm_class_e'(cls)});
+      end
+      foreach (cases[index]) begin
+        drop_older.push_back(write_line(cases[index].host, LINE_BASE + 2 * int'(cases[index].cls)));
+        control_older.push_back(write_line(cases[index].host,
+                                           LINE_BASE + 2 * int'(cases[index].cls) + 1));
+      end
+      foreach (cases[index]) begin
+        wait_answer(drop_older[index]);
+        wait_answer(control_older[index]);
+      end
+
+      foreach (cases[index]) begin
+        run_drop(cases[index], drop_older[index]);
+        run_control(cases[index], control_older[index]);
+      end
+
+      // Every host holds its credits, none beyond
+      env.wait_cycles(200);
+      for (int host = 0; host < env.hosts; host++) begin
+        for (int cls = 0; cls < 2; cls++) expect_credits(host, epm_class_e'(cls), "at the end");
+      end
+      epm_log::info($sformatf("%0d messages sent without a credit", env.sb.uncredited_sent));
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
   // Selection
   // ==========================================================================
 
   function automatic epm_test make_test(input string name, input epm_env env);
-    epm_test_regs_unlisted  regs_unlisted;
-    epm_test_credit_overrun credit_overrun;
+    epm_test_regs_unlisted     regs_unlisted;
+    epm_test_credit_overrun    credit_overrun;
+    epm_test_credit_same_cycle credit_same_cycle;
     case (name)
-      "regs_unlisted":  begin regs_unlisted = new(env);  return regs_unlisted;  end
-      "credit_overrun": begin credit_overrun = new(env); return credit_overrun; end
-      default:          return null;
+      "regs_unlisted":     begin regs_unlisted = new(env);     return regs_unlisted;     end
+      "credit_overrun":    begin credit_overrun = new(env);    return credit_overrun;    end
+      "credit_same_cycle": begin credit_same_cycle = new(env); return credit_same_cycle; end
+      default:             return null;
     endcase
   endfunction
 
