@@ -94,7 +94,7 @@ level. Unit tests exist for every unit.
 
 | Feature | State |
 |---|---|
-| Host ports, both builds | Credits per host and class, each counter adding its events in the cycle after they occur, a count of the credits each host holds kept on the host clock so that a message sent without a credit is dropped, 128 tags per host, message checks, gray-coded crossings with a flush handshake that holds the other side stopped (stores over 4,096 bits in a dual-clock RAM wrapper), response buffer and response credits. Tested at the top level (`direct_tags_all`, `switched_tags_all`, `direct_credits_all`, `switched_credits_all`, `direct_credit_overrun`, `switched_credit_overrun`, `direct_malformed`, `switched_malformed_*`) |
+| Host ports, both builds | Credits per host and class, each counter adding its events in the cycle after they occur, a count of the credits each host holds kept on the host clock so that a message sent without a credit is dropped, 128 tags per host, message checks, gray-coded crossings with a flush handshake that holds the other side stopped (stores over 4,096 bits in a dual-clock RAM wrapper), response buffer and response credits. Tested at the top level (`direct_tags_all`, `switched_tags_all`, `direct_credits_all`, `switched_credits_all`, `direct_credit_overrun`, `switched_credit_overrun`, `direct_credit_same_cycle`, `switched_credit_same_cycle`, `direct_malformed`, `switched_malformed_*`) |
 | Switched ingress pool | One free list of 64 slots shared by both lanes. Tested at the top level (`switched_pool_lane0`, `switched_pool_lane1`, `switched_pool_spread`) |
 | Address decode | Eight ranges per host, 512 extents, 256-byte interleave, the bank group directly above the subchannel bits with an XOR hash on row bits, two stages, with the range match in stage 1 and the extent entry and clear-map bits read in stage 2 from registered stage-1 fields. Tested at the top level, and the testbench takes every DRAM field from the specification's map function |
 | Extents | Add, Release with epoch drain, Reassign, dirty bit, four clear slots, a background clear that walks one region at a time in ascending order, four demand walks, zero fill, parked writes to uncleared regions with a specified longest wait, an update port that forwards table writes to every registered reader, and a stale mark for a request read in the cycle of an epoch flip, and the zero writes of a clear stopped by a Release or Reassign ranked at 2 until admitted. Tested at the top level (`direct_extent*`, `switched_extent_clear`, `switched_extent_traffic_jade`, `*_corner_release_reads`, `*_release_stalled`, `direct_corner_release_held`, `*_corner_clear_slots`, `direct_extent_restart`, `direct_held_write_*`, `direct_clear_demand_starved`, `*_sched_park_wait*`). Same-cycle races are tested in the unit tests `decode_clear_race` and `decode_release_race` |
@@ -307,8 +307,7 @@ weakness found while building the block. A release needs every one of them close
   steps had no result after 42 minutes, and deeper bounded checks are not
   affordable, since step 79 alone takes 14 s. The proof runs at 2 bits and 4 words,
   and the RAM-backed variant is checked only in simulation.
-- No test sends a message in exactly the host cycle in which its credit is
-  presented. The DDR5 model follows refresh from the testbench's setting, not from
+- The DDR5 model follows refresh from the testbench's setting, not from
   `CTRL.ENABLE`, so a test that holds the block disabled past about 9,360 core
   cycles must tell the model that refresh is off.
 - The latency-class bounds are missed with all-bank refresh, in both builds
