@@ -124,8 +124,9 @@ proc type_filter {group} {
 }
 
 # ---- Worst slack per clock and path type ----
-# Setup at WC and hold at BC. A type that has no path among the worst
-# $searched endpoints of its clock is reported as such, never as met.
+# Setup at WC and hold at BC. Each endpoint lists only its worst path, so a
+# type that is never the worst at an endpoint is searched again alone. A type
+# that search does not find either is reported as such, never as met.
 set searched 2000
 set setup_rows {}
 set typed_worst [dict create]
@@ -133,12 +134,10 @@ foreach {check corner delay} {setup WC max hold BC min} {
   set ends [find_timing_paths -path_delay $delay -corner $corner -group_path_count $searched \
               -endpoint_path_count 1 -sort_by_slack]
   set worst [dict create]
-  set counts [dict create]
   foreach path_end $ends {
     set clock [clock_name $path_end]
     set group [group_of $path_end]
     set slack [ps [sta::PathEnd_slack $path_end]]
-    dict incr counts $clock
     if {![dict exists $worst "$clock $group"]} {
       dict set worst "$clock $group" $slack
     }
@@ -158,8 +157,7 @@ foreach {check corner delay} {setup WC max hold BC min} {
         set verdict [expr {$slack < 0 ? "VIOLATED" : "met"}]
         puts $out [format "%-24s %-12s %-8s %8s ps  %s" "$check $corner" $clock_name $group \
           $slack $verdict]
-      } elseif {[dict exists $counts $clock_name] && [dict get $counts $clock_name] >= $searched} {
-        # Not among the worst endpoints, so searched again for this type alone
+      } else {
         set typed [find_timing_paths -path_delay $delay -corner $corner {*}[type_filter $group] \
                      -group_path_count $searched -endpoint_path_count 1 -sort_by_slack]
         set slack ""
@@ -169,9 +167,13 @@ foreach {check corner delay} {setup WC max hold BC min} {
             break
           }
         }
-        if {$slack eq ""} {
+        # A full search may have left this clock's paths out of a shared group
+        if {$slack eq "" && [llength $typed] < $searched} {
           puts $out [format "%-24s %-12s %-8s %s" "$check $corner" $clock_name $group \
             "no constrained path"]
+        } elseif {$slack eq ""} {
+          puts $out [format "%-24s %-12s %-8s %s" "$check $corner" $clock_name $group \
+            "not among the worst $searched paths of its type"]
         } else {
           set verdict [expr {$slack < 0 ? "VIOLATED" : "met"}]
           puts $out [format "%-24s %-12s %-8s %8s ps  %s" "$check $corner" $clock_name $group \
@@ -181,9 +183,6 @@ foreach {check corner delay} {setup WC max hold BC min} {
             dict set typed_worst "[unit_of $end] $group" [list $slack $start $end]
           }
         }
-      } else {
-        puts $out [format "%-24s %-12s %-8s %s" "$check $corner" $clock_name $group \
-          "no constrained path"]
       }
     }
   }
