@@ -351,9 +351,7 @@ weakness found while building the block. A release needs every one of them close
 - The SDC leaves the unit's own clock insertion delay out of its core-clock input
   and output checks, because the register at the other end sits on the same core
   clock tree. That assumes a balanced tree at the top level, and it applies to the
-  APB and PHY ports of the block as well. `syn/scripts/timing.tcl` prints "no
-  constrained path" for a hold group that is constrained but never the worst at an
-  endpoint.
+  APB and PHY ports of the block as well.
 - A read takes the empty bypass beside the background clear, with the clear's zero
   writes held one cycle behind it at stage B. A bypass costs the running clear the
   grant of the next cycle and can delay up to two zero writes by a cycle each. Held
