@@ -84,8 +84,8 @@ NOSHARE_DESIGNS := switched/qos
 # module alone. As one flat module of 128,000 gates the extent manager did not
 # finish ABC's area script within 40 minutes, while its clear engine alone
 # (72,000 gates) finished in five. The switched host port also ran past 40
-# minutes flat. By module it took 36 minutes on a shared 8-core machine, and
-# 13 more for the timing run of its 432,000 cells.
+# minutes flat. By module it maps to about 330,000 cells in about 11 minutes
+# with its timing run.
 HIER_DESIGNS              := direct/extent_mgr direct/tracker switched/tracker switched/host_port \
                              switched/qos
 export SYNTH_HIERARCHICAL  = $(if $(filter $(EPM_BUILD)/$(EPM_UNIT),$(HIER_DESIGNS)),1,0)
