@@ -325,33 +325,40 @@ weakness found while building the block. A release needs every one of them close
   so the limit is either the 16 zero writes it lets wait for their admission report
   or the QoS rule of fewer than 8 writes of a subchannel on idle capacity. Which one
   was not measured.
-- Timing at 600 MHz is not closed before layout in three units under port budgets
-  that sum to one core period (`make synth`, table above). The tracker misses by
-  796 ps on the chain from the scheduler's column issue through the tracker to the
-  scheduler's allocation input, which takes about 946, 463 and 955 ps in the three
-  units (2,364 ps in all), so no split of the period fits it and it must be
-  registered. The response ready runs from the host port (573 ps) through the
-  tracker (215 ps) into the data path's read buffer queue (949 ps), 1,737 ps, and the
-  response line from the data path (106 ps) through the tracker's lane pick (532 ps)
-  to the host port's response crossing (1,277 ps), about 1,915 ps, so the direct
-  host port misses by 526 ps and both chains need a register. In the switched host
-  port `o_line_ready` depends on the other lane's `i_line_valid` in the same cycle,
-  and the arrivals are set per module for both builds, so that path gets a negative
-  budget. The scheduler misses by 122 ps from its allocation input to the read
-  queue's ACT-ready register and by 73 ps to `o_ref_done`. The tracker's
-  `o_dp_line_ready` and `o_wb_write` misses could be met by moving their arrivals,
-  which was not done. Some tracker and QoS outputs sit at the default arrival of 50%
-  without a measured reason. The switched tracker, host port and QoS were not
-  synthesized under these budgets, and the host port, register block, scheduler and
-  bank timing not on their current RTL. Before these budgets the switched host port
-  missed by 286 ps on its response credit loop, which closing needs the line
-  candidate picked a cycle ahead or a two-cycle credit loop. Two earlier changes
-  that registered the scheduler's refresh request for the queue masks raised the
-  99.9th percentile of `sched_latency_same_bank` with the temperature flag to 82 and
-  88 cycles over idle, so neither was kept. The RAM wrapper's write stage for folded
-  macro RAMs is exercised only by `ram_macros`, whose reads never aim at the word
-  written in the cycle before, and its flops are not reset (they follow the write
-  enable every cycle).
+- Timing at 600 MHz is not closed before layout in five units under port budgets
+  that sum to one core period (`make synth`, table above).
+  - The tracker misses by 796 ps direct and 814 ps switched on the chain from the
+    scheduler's column issue through the tracker to the scheduler's allocation
+    input. In the direct build it takes about 946, 463 and 955 ps in the three units
+    (2,364 ps in all), so no split of the period fits it and it must be registered.
+    The tracker's `o_dp_line_ready` (-257 ps direct, -201 ps switched) and
+    `o_wb_write` (-134 ps, -147 ps) misses could be met by moving their arrivals,
+    which was not done. `o_sched_alloc` and `o_adm_valid` sit at the default
+    arrival of 50% without a measured reason.
+  - The host port misses by 510 ps direct and 727 ps switched. The response line
+    runs from the data path (106 ps) through the tracker's lane pick (532 ps) to the
+    host port's response crossing (1,277 ps), about 1,915 ps, and the response ready
+    from the host port (573 ps) through the tracker (215 ps) into the data path's
+    read buffer queue (949 ps), 1,737 ps, so both chains need a register. In the
+    switched host port `o_line_ready` depends on the other lane's `i_line_valid` in
+    the same cycle, and the arrivals are set per module for both builds, so that
+    path gets a budget of -35% of the period. Both host ports miss hold by 2 ps
+    before layout at the register-file macro pins, with no hold repair.
+  - The switched QoS misses by 1,073 ps inside the unit, on the single-cycle loop
+    from the request stage's rank through the arbiter of 16 hosts and the budget
+    unit to the next request, 60 cells deep. The direct QoS, with four hosts, meets
+    timing at +62 ps. Closing it needs the arbitration split over two cycles.
+  - The scheduler misses by 195 ps from its allocation input to the read queue's
+    ACT-ready register, and by 13 ps and 7 ps to `o_ref_done` and `o_fw_done`.
+  - The switched host port also misses by 224 ps on its response credit loop,
+    which needs the line candidate picked a cycle ahead or a two-cycle credit loop,
+    and by 288 ps from the tag take to the response buffer's arbiter mask.
+  - Two earlier changes that registered the scheduler's refresh request for the
+    queue masks raised the 99.9th percentile of `sched_latency_same_bank` with the
+    temperature flag to 82 and 88 cycles over idle, so neither was kept.
+- The RAM wrapper's write stage for folded macro RAMs is exercised only by
+  `ram_macros`, whose reads never aim at the word written in the cycle before, and
+  its flops are not reset (they follow the write enable every cycle).
 - The SDC leaves the unit's own clock insertion delay out of its core-clock input
   and output checks, because the register at the other end sits on the same core
   clock tree. That assumes a balanced tree at the top level, and it applies to the
