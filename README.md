@@ -314,6 +314,15 @@ weakness found while building the block. A release needs every one of them close
 - The DDR5 model follows refresh from the testbench's setting, not from
   `CTRL.ENABLE`, so a test that holds the block disabled past about 9,360 core
   cycles must tell the model that refresh is off.
+- `*_credit_same_cycle` sends a message in the host cycle of a credit only for the
+  first credit after a hold, on an idle block with the other hosts quiet, on one
+  seed per build, and that message is always a write. In the switched build the
+  credit came on the other lane in 3 of its 8 rounds. The message is driven from
+  the middle of the host cycle once the testbench has seen the credit, and no test
+  predicts the credit's cycle from the crossing figures of the specification.
+- slang reports two names of `dv/tests/epm_tests_perf_pkg.sv` used before their
+  declaration, which Verilator accepts, and Verible cannot parse that file. `make
+  lint` checks the RTL alone.
 - The latency-class bounds are missed with all-bank refresh, in both builds
   (+174.0 direct and +172.8 switched at the 99.9th percentile, `direct_lat_load_all_bank`
   and `switched_lat_load_all_bank`, known failures), after two attempts. An all-bank
