@@ -155,33 +155,33 @@ arrival and the receiving unit has the rest of the period, so the two sides of a
 port between units sum to one period and a path through a unit gets the difference
 of its output and input arrivals. Outputs taken straight from a register arrive at
 20%, the APB and PHY ports keep 30% for the logic outside the block, and the ports
-of a few through paths have arrivals of their own. The RTL of every row is that of
-commit 6bd72a9. The host port, register block and scheduler have changed since
-(the credit count on the host clock, the register field mend and the tRTW entry of
-the gap table, which the bank timing reads too) and were not synthesized again. The
-switched tracker, host port and QoS were not synthesized under these budgets.
+of a few through paths have arrivals of their own. Every row was synthesized in
+full, with `syn/scripts/synth.sh` and no reuse of an earlier netlist, on the RTL of
+this tree.
 
 | Unit (build) | Cells | Area (um2) | Worst setup slack | Worst path |
 |---|---|---|---|---|
-| host_port (direct) | 51,778 (33 macros) | 10,981 | core -526 ps, host +1,018 ps | `i_line[514]` to the response crossing's write pointer; `o_line_ready` misses its 20% arrival by 239 ps from the response buffer's free slots |
+| host_port (direct) | 53,422 (33 macros) | 11,097 | core -510 ps, host +1,100 ps | `i_line[514]` to the response crossing's write pointer; `o_line_ready` misses its 20% arrival by 156 ps from the response buffer's free slots. Host-clock hold misses by 2 ps before layout |
+| host_port (switched), by module | 330,397 (74 macros) | 49,139 | core -727 ps, host +1,126 ps | `i_line_valid[1]` to `o_line_ready[0]`, with a budget of -35% of the period. Also `i_line` to the stamp RAM's read stage -376 ps and the response credit loop -224 ps. Hold misses by 2 ps before layout |
 | decode (direct) | 45,880 | 4,233 | +193 ps | `o_req[23]`, register to port |
 | decode (switched) | 59,760 | 5,439 | +193 ps | `o_err_report[42]`, register to port |
 | extent_mgr (direct), by module | 159,920 | 20,846 | +149 ps | a clear slot state register to `o_clear_active[1]` |
-| qos (direct) | 131,961 | 20,095 | +62 ps | `i_trk_retire[19]` to the budget unit's retire count |
-| tracker (direct), by module | 222,231 | 25,493 | -796 ps | `i_col_issue[20]` to `o_sched_alloc[110]` through the unit. Also `i_dp_line_valid[0]` to `o_dp_line_ready[1]` -257 ps, `i_adm_req` to `o_wb_write` -134 ps, `i_col_issue[7]` to a partition's write pins -249 ps |
-| sched (direct) | 144,341 | 16,104 | -122 ps | `i_alloc[24]` to the read queue's ACT-ready register; `o_ref_done` -73 ps |
-| bank_timing (direct) | 100,925 | 12,563 | +165 ps | `i_timing[56]` to the register of derived gaps |
+| qos (direct) | 131,961 (48 macros) | 20,095 | +62 ps | `i_trk_retire[19]` to the budget unit's retire count |
+| qos (switched), by module | 373,897 (16 macros) | 42,676 | -1,073 ps | the request stage's rank through the arbiter and budget unit to its next request, register to register, 60 cells |
+| tracker (direct), by module | 222,231 | 25,493 | -796 ps | `i_col_issue[20]` to `o_sched_alloc[110]` through the unit. Also `i_col_issue[7]` to a partition's write pins -249 ps, a partition's read valid to `o_sched_alloc[33]` -99 ps |
+| tracker (switched), by module | 212,710 | 24,447 | -814 ps | `i_col_issue[24]` to `o_sched_alloc[147]` through the unit. Also `i_col_issue` to a partition's write pins -250 ps, `i_dp_line_valid` to `o_dp_line_ready` -201 ps, `i_adm_valid` to `o_wb_write` -147 ps |
+| sched (direct) | 144,030 | 16,060 | -195 ps | `i_alloc[24]` to the read queue's ACT-ready register; `o_ref_done` -13 ps |
+| bank_timing (direct) | 99,966 | 12,491 | +37 ps | `i_timing[56]` to the derived RD-to-WR gap of the other rank |
 | refresh (direct) | 4,434 | 587 | +128 ps | `i_ref_done` to the owed count |
 | phy_if (direct) | 27,030 | 3,652 | +203 ps | `i_col_cmd[0]` to the column command register |
 | datapath (direct) | 24,360 (24 macros) | 5,416 | +192 ps | `o_fwd_done[5]`, register to port |
 | scrub (direct) | 6,964 | 890 | +137 ps | a state register to `o_scrub_valid` |
 | scrub (switched) | 6,136 | 812 | +141 ps | a state register to `o_scrub_valid` |
-| regs (direct) | 49,833 | 6,212 | +176 ps | `i_paddr[6]` to `o_pslverr` |
-| regs (switched) | 80,414 (4 macros) | 11,576 | +180 ps | `i_paddr[9]` to `o_pslverr`. Hold misses by 2 ps before layout, with no hold repair |
+| regs (direct) | 49,826 | 6,266 | +194 ps | `i_paddr[13]` to `o_pslverr` |
+| regs (switched) | 79,179 (4 macros) | 11,492 | +162 ps | `i_paddr[6]` to `o_pslverr`. Hold misses by 2 ps before layout at the histogram RAM macros |
 
-Ten of these rows were timed with `SYN_TIMING_ONLY=1` on netlists synthesized
-earlier on the same day from the same RTL and config, which the budgets do not
-change because synthesis reads only the period. The netlists were not compared.
+Hold is not repaired before layout, so the 2 ps hold misses at register-file macro
+pins are left to the layout's repair.
 
 Other results of the last run of `.ci/run` are below. It ran in a fresh clone with
 an empty HOME on all eight cores, on commit 18d9ee3, in 2,660 s (44 minutes, 12,785
@@ -380,12 +380,13 @@ weakness found while building the block. A release needs every one of them close
   request that arrives beside a bypassed read measured 14.79 cycles against 15 in
   `switched_edge_bypass_entry` (14.57 direct), so its margin is small.
 - The extent manager's drain end of a Release or Reassign takes `i_epoch_idle` to
-  `o_update` within one cycle, through 12 cells. It meets timing by 241 ps in
+  `o_update` within one cycle, through 12 cells. It meets timing by 408 ps in
   `make synth`, but the path is not registered.
-- Before layout, the switched register block misses hold by 2 ps at the histogram
-  RAM macros' address pins (`make synth`, no hold repair before layout).
+- Before layout, the switched register block and both host ports miss hold by 2 ps
+  at register-file macro pins (`make synth`, no hold repair before layout).
 - The data path's early entry index leads a clean line by one cycle and a corrected
-  line by two, where the plan says two for every line. In the direct tracker's
+  line by two, where a lead of two cycles for every line would give the tracker's
+  lookup a full cycle in each case. In the direct tracker's
   netlist the one-cycle chain from the ready input to the lookup registers closed
   with +648 ps at the unit's input budget (an OpenSTA query outside `make synth`, on
   the tracker before its last change). The switched build, where the host port's
