@@ -385,8 +385,7 @@ weakness found while building the block. A release needs every one of them close
 - Before layout, the switched register block and both host ports miss hold by 2 ps
   at register-file macro pins (`make synth`, no hold repair before layout).
 - The data path's early entry index leads a clean line by one cycle and a corrected
-  line by two, where a lead of two cycles for every line would give the tracker's
-  lookup a full cycle in each case. In the direct tracker's
+  line by two, so the tracker's lookup for a clean line has one cycle. In the direct tracker's
   netlist the one-cycle chain from the ready input to the lookup registers closed
   with +648 ps at the unit's input budget (an OpenSTA query outside `make synth`, on
   the tracker before its last change). The switched build, where the host port's
