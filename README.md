@@ -200,26 +200,18 @@ CPU-s). The commits after it change the README alone.
 ## Place and route
 
 `make pnr` (ASAP7, stock OpenROAD flow, one config and SDC) gave the layouts below
-under the port arrivals above, each at full size on the named commit, whose RTL of
-that unit is the RTL of this tree. `syn/scripts/pnr_check.py` passed the refresh
-and scrub layouts. The PHY interface was laid out under the first version of the
-arrivals, which still counted the unit's own clock insertion delay on its
-register-to-output paths, and failed setup at the slow corner by 35.5 ps on
-`o_rd_burst[253]`. Under the final SDC its routed netlist times at +179.5 ps setup
-and +73.0 ps hold at the slow corner, +217.0 ps and +36.9 ps at the fast corner, from
-an OpenROAD timing run on its parasitics outside the flow, which is not a flow
-verdict. The data path's layout under the final SDC was stopped in detailed routing
-(768 violations left at 80% of the first pass) to free the machine, and a second
-PHY interface layout was not started. The scrubber's 2,724 pins do not fit along
-the edge of a die at 40% utilization, so its core is drawn at 18%, and the PHY
-interface's core is drawn at 30%, where an earlier layout routed without
-violations.
+under the port arrivals above, each at full size on the named commit, whose RTL,
+config and SDC for that unit are those of this tree. These are the four units of
+the default `PNR_DESIGNS`, and `syn/scripts/pnr_check.py` passed each of them. The
+scrubber's 2,724 pins do not fit along the edge of a die at 40% utilization, so its
+core is drawn at 18%, and the PHY interface's core is drawn at 30%.
 
 | Unit (build), size | Commit | Cells | Area (um2) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | Routed nets | DRC | Flow time |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | refresh (direct), full size | 9f27eed | 4,592 | 598 | 41% | +72.8 ps | +102.5 ps | +255.9 ps | +41.3 ps | 4,292 of 4,292 | 0 | 12 min |
 | scrub (direct), full size | 9f27eed | 9,935 | 1,104 | 22% | +56.3 ps | +87.2 ps | +230.5 ps | +41.6 ps | 10,969 of 10,969 | 0 | 24 min |
-| phy_if (direct), full size | b2fbfa8 | 29,048 | 3,916 | 32% | -35.5 ps | +73.0 ps | +130.0 ps | +36.9 ps | 28,277 of 28,277 | 0 | 87 min |
+| phy_if (direct), full size | 8a68763 | 29,043 | 3,864 | 32% | +179.5 ps | +73.0 ps | +217.0 ps | +36.9 ps | 28,272 of 28,272 | 0 | 75 min |
+| datapath (direct), full size, 24 macros | 8a68763 | 28,759 | 6,246 | 42% | +58.5 ps | +51.5 ps | +236.3 ps | +17.0 ps | 29,464 of 29,464 | 0 | 66 min |
 
 ## Known issues
 
@@ -400,11 +392,9 @@ weakness found while building the block. A release needs every one of them close
   state of the 256 banks is over a quarter of the cells and is fixed by the DRAM
   geometry. At the reduced sizes the control run's bandwidth-class reads took 2,383
   core cycles on average and at most 43,898, for a reason not measured.
-- `make pnr` passes for the refresh and scrub units under the final SDC. The PHY
-  interface failed setup by 35.5 ps under the first version of the port arrivals and
-  was not laid out again, and the data path's layout was stopped in detailed
-  routing. The other units are over 40,000 cells without reduced sizes for layout,
-  or miss timing, so the block does not pass `make pnr` as a whole.
+- `make pnr` passes for the refresh, scrub, PHY interface and data path units. The
+  other units are over 40,000 cells without reduced sizes for layout, or miss
+  timing, so the block does not pass `make pnr` as a whole.
 - The time of `.ci/run` on two cores has not been measured on this tree. On eight
   cores it passed in 2,660 s and 12,785 CPU-s (`.ci/run` on 18d9ee3), against an aim
   of half an hour. The last two-core measurement, confined with `taskset` to two
