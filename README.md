@@ -184,17 +184,20 @@ Hold is not repaired before layout, so the 2 ps hold misses at register-file mac
 pins are left to the layout's repair.
 
 Other results of the last run of `.ci/run` are below. It ran in a fresh clone with
-an empty HOME on all eight cores, on commit 18d9ee3, in 2,660 s (44 minutes, 12,785
-CPU-s). The commits after it change the README alone.
+an empty HOME on commit 442a482, confined with `taskset` to two cores while builds, a
+layout and syntheses ran on the other six, and passed in 4,324 s (72 minutes, 8,334
+CPU-s). The commits after it change the README alone. Every test log of that run
+that an earlier eight-core run on commit 18d9ee3 also has prints the same lines,
+apart from times and the source line of `$finish`.
 
 | Check | Result |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang clean on both builds, waivers in `rtl/lint/waivers.vlt`. 108 s |
-| `make test` | 228 tests: 221 passed, 7 known failures (`sched_latency`, `sched_latency_hot`, `direct_bandwidth`, `direct_lat_load_all_bank`, `switched_lat_load_all_bank`, `direct_lat_hot_garnet`, `direct_clear_idle`), none failed. 2,025 s and 8,655 CPU-s |
-| `make elab` | No latch, loop, undriven or multiply driven net in either build. 265 s beside the tests |
-| `make coverage` | Verilator line and branch points of `rtl/`, from the data of every passing run of `make test`: lines 766 of 768 (99.7%), branches 1,193 of 1,202 (99.3%), no exclusions. Cover points: 50 of 50 hit. 11 s |
-| `make formal` | Eight proofs pass, and a time-out or undecided proof fails the target. Unbounded: `age_matrix` (4 entries), `sched_dir` and `refresh` in all-bank mode. Bounded: `refresh` in same-bank mode at depth 50, `tracker` (one partition at full size, two lines) at depth 13 with a cover task, `tracker_fill` (one partition at 4 entries) at depth 16 with a cover task, `sched_queue` at depth 12, `cdc_fifo` in both directions at depth 80 with a cover task (no flush that drops stored words is reached, see the known issues), and `extent_mgr` at depth 13. 985 s and 1,130 CPU-s beside the tests, of which `cdc_fifo` took 929 s and 691 CPU-s |
-| `make mutants` | 33 rows, 30 live (M05, M16 and M30 lost their lines in rewrites). 25 killed, 3 proved equivalent (M18, M22, M25), M19 and M21 survived and are waived, none else survived. 513 s, 41.5 CPU-minutes |
+| `make lint` | Verilator `-Wall` and slang clean on both builds, waivers in `rtl/lint/waivers.vlt`. 96 s |
+| `make test` | 230 tests: 223 passed, 7 known failures (`sched_latency`, `sched_latency_hot`, `direct_bandwidth`, `direct_lat_load_all_bank`, `switched_lat_load_all_bank`, `direct_lat_hot_garnet`, `direct_clear_idle`), none failed. 3,406 s and 5,903 CPU-s |
+| `make elab` | No latch, loop, undriven or multiply driven net in either build. 282 s beside the tests |
+| `make coverage` | Verilator line and branch points of `rtl/`, from the data of every passing run of `make test`: lines 766 of 768 (99.7%), branches 1,193 of 1,202 (99.3%), no exclusions. Cover points: 50 of 50 hit. 9 s |
+| `make formal` | Eight proofs pass, and a time-out or undecided proof fails the target. Unbounded: `age_matrix` (4 entries), `sched_dir` and `refresh` in all-bank mode. Bounded: `refresh` in same-bank mode at depth 50, `tracker` (one partition at full size, two lines) at depth 13 with a cover task, `tracker_fill` (one partition at 4 entries) at depth 16 with a cover task, `sched_queue` at depth 12, `cdc_fifo` in both directions at depth 80 with a cover task (no flush that drops stored words is reached, see the known issues), and `extent_mgr` at depth 13. 829 s and 608 CPU-s beside the tests, of which `cdc_fifo` took 480 s and 354 CPU-s |
+| `make mutants` | 33 rows, 30 live (M05, M16 and M30 lost their lines in rewrites). 25 killed, 3 proved equivalent (M18, M22, M25), M19 and M21 survived and are waived, none else survived. 811 s, 24.3 CPU-minutes |
 | `make model` | All five checks pass (`make model`, run outside CI on this tree's decoder RTL), with the extent model holding the stage B registered reads and the clear engine's demand register |
 
 ## Place and route
@@ -395,20 +398,16 @@ weakness found while building the block. A release needs every one of them close
 - `make pnr` passes for the refresh, scrub, PHY interface and data path units. The
   other units are over 40,000 cells without reduced sizes for layout, or miss
   timing, so the block does not pass `make pnr` as a whole.
-- The time of `.ci/run` on two cores has not been measured on this tree. On eight
-  cores it passed in 2,660 s and 12,785 CPU-s (`.ci/run` on 18d9ee3), against an aim
-  of half an hour. The last two-core measurement, confined with `taskset` to two
-  cores while the other six ran builds and a layout, passed in 4,032 s (67.2
-  minutes, 7,110 CPU-s) on an earlier tree (commit 75972d4). This tree adds about
-  300 CPU-s of tests and 450 CPU-s of crossing FIFO proof and cover beside them, and
-  CPU time on eight busy cores runs well above that of the same work on two, so a
-  two-core run is expected near 75 minutes, which is an estimate, not a measurement. The largest items are the two
-  top-level builds, the 32 unit builds, the demand clears that the first writes of
-  every top-level run wait for (about 7,480 cycles and 5.4 CPU-s in `direct_smoke`,
-  as section 3.3 of the specification gives them), the `cdc_fifo` proof and the
-  mutants. `decode_clear_full` (the only full-size clear, 169 CPU-s) and
-  `direct_errlog_saturate` (65,535 reports per counter, which the registers cannot
-  preset) were not shortened.
+- `.ci/run` misses its aims of ten minutes and of half an hour on eight cores. On
+  two cores it passed in 4,324 s (72 minutes, `.ci/run` on 442a482, table above), and
+  in 4,713 s on commit 8a68763, both confined with `taskset` while other work ran on
+  the other six cores. On all eight cores it passed in 2,660 s (44 minutes, 12,785
+  CPU-s, on 18d9ee3). On two cores `make test` took 3,406 s, of which the 38 test
+  builds took 2,170 CPU-s (the direct and switched top-level builds 667 and 598) and
+  the runs 3,726 CPU-s, and `make mutants` took 811 s after it. The longest runs
+  are `decode_clear_full` (the only full-size clear, 175 CPU-s), `direct_stress_flint`
+  (137 CPU-s) and `direct_errlog_saturate` (65,535 reports per counter, which the
+  registers cannot preset, 69 CPU-s), none of them shortened.
 - Mutant M13 is killed only at the scheduler queue's level (`sched_queue_aged`),
   because the column pick's aged bit that it changes is read nowhere in the
   scheduler. M19 still survives `sched_write_rate` and stays waived. The text of
