@@ -816,7 +816,6 @@ package epm_tests_check_pkg;
   // after the presentation.
   class epm_test_credit_same_cycle extends epm_test_credit_overrun;
     localparam int LINE_BASE       = 100;
-    localparam int HOLD_CYCLES     = 120;
     localparam int PRESENT_TIMEOUT = 2000;
 
     epm_host_req held[$];
@@ -841,39 +840,21 @@ package epm_tests_check_pkg;
       return req;
     endfunction
 
-    // Host cycle of the first message of the host with this tag and opcode
-    local function longint request_cycle(input epm_host_agent agent, input int host, input int tag,
-                                         input logic [OPC_W-1:0] opcode, output int lane);
-      lane = -1;
+    // Index of the first logged event of the host that matches, or -1. A
+    // negative class, tag, opcode or cycle matches any.
+    local function int find_event(input epm_host_agent agent, input bit credit, input int host,
+                                  input int cls, input int tag, input int opcode,
+                                  input longint cycle);
       foreach (agent.lane_events[index]) begin
-        if (!agent.lane_events[index].credit && agent.lane_events[index].host == host &&
-            agent.lane_events[index].tag == tag && agent.lane_events[index].opcode == opcode) begin
-          lane = agent.lane_events[index].lane;
-          return agent.lane_events[index].cycle;
+        if (agent.lane_events[index].credit == credit && agent.lane_events[index].host == host &&
+            (cls < 0 || agent.lane_events[index].cls == cls) &&
+            (tag < 0 || agent.lane_events[index].tag == tag) &&
+            (opcode < 0 || int'(agent.lane_events[index].opcode) == opcode) &&
+            (cycle < 0 || agent.lane_events[index].cycle == cycle)) begin
+          return index;
         end
       end
       return -1;
-    endfunction
-
-    local function bit credit_in(input epm_host_agent agent, input int host, input epm_class_e cls,
-                                 input longint cycle);
-      foreach (agent.lane_events[index]) begin
-        if (agent.lane_events[index].credit && agent.lane_events[index].host == host &&
-            agent.lane_events[index].cls == int'(cls) && agent.lane_events[index].cycle == cycle) begin
-          return 1'b1;
-        end
-      end
-      return 1'b0;
-    endfunction
-
-    local function bit request_in(input epm_host_agent agent, input int host, input longint cycle);
-      foreach (agent.lane_events[index]) begin
-        if (!agent.lane_events[index].credit && agent.lane_events[index].host == host &&
-            agent.lane_events[index].cycle == cycle) begin
-          return 1'b1;
-        end
-      end
-      return 1'b0;
     endfunction
 
     // A message seen by the lane monitor in the expected host cycle and lane
@@ -882,7 +863,14 @@ package epm_tests_check_pkg;
                                        input longint cycle, input string what);
       longint seen;
       int     seen_lane;
-      seen = request_cycle(agent, host, tag, opcode, seen_lane);
+      int     found;
+      seen      = -1;
+      seen_lane = -1;
+      found     = find_event(agent, 1'b0, host, -1, tag, int'(opcode), -1);
+      if (found >= 0) begin
+        seen      = agent.lane_events[found].cycle;
+        seen_lane = agent.lane_events[found].lane;
+      end
       if (seen != cycle || seen_lane != lane) begin
         epm_log::error($sformatf("%s seen in host cycle %0d on lane %0d, expected cycle %0d on lane %0d",
                                  what, seen, seen_lane, cycle, lane));
@@ -905,7 +893,7 @@ package epm_tests_check_pkg;
         held.push_back(directed(item.host, item.cls, index, env.lane_of(item.host), index));
       end
       wait_sent(held[$]);
-      env.wait_cycles(HOLD_CYCLES);
+      env.wait_cycles(POOL_HOLD_CYCLES);
       if (agent.credits[item.host][item.cls] != 0) begin
         epm_log::error($sformatf("%s: %0d credits came back while admission was held", what,
                                  agent.credits[item.host][item.cls]));
@@ -934,7 +922,10 @@ package epm_tests_check_pkg;
       end
     endtask
 
-    local task run_drop(input epm_same_cycle_case_t item, input epm_host_req older);
+    // In the drop round a write goes in the host cycle of the credit and the
+    // read in the next one. In the control round that cycle stays empty.
+    local task run_round(input epm_same_cycle_case_t item, input epm_host_req older,
+                         input bit drop_round);
       epm_host_agent agent;
       epm_host_req   drop;
       epm_host_req   read;
@@ -942,87 +933,31 @@ package epm_tests_check_pkg;
       int            limit;
       int            credit_lane;
       longint        cycle;
+      int            held_credits;
       int            answered;
       int            malformed;
       string         what;
       agent = env.agent_of(item.host);
       lane  = env.lane_of(item.host);
       limit = agent.credit_limit[item.host][item.cls];
-      what  = {"drop round, ", case_text(item)};
+      what  = {drop_round ? "drop round, " : "control round, ", case_text(item)};
       epm_log::info($sformatf("%s, %0d credits", what, limit));
 
-      env.apb.write(REG_INT_STATUS, 32'(1) << IRQ_PROTOCOL);
-      expect_protocol(1'b0, {"before the ", what});
-      env.fw.read_counter(REG_ERR_MALFORM, malformed);
+      if (drop_round) begin
+        env.apb.write(REG_INT_STATUS, 32'(1) << IRQ_PROTOCOL);
+        expect_protocol(1'b0, {"before the ", what});
+        env.fw.read_counter(REG_ERR_MALFORM, malformed);
+      end
       spend_held(item, what);
       answered = env.sb.host_answered[item.host];
 
       // The read waits in the driver for the next credit
-      read      = directed(item.host, item.cls, limit, lane, int'(older.addr[9:0]));
-      drop      = new(OPC_WRITE, item.cls, older.addr, random.line());
-      drop.host = epm_host_t'(item.host);
-      drop.tag  = limit;
-      agent.lane_events.delete();
-      agent.log_lanes = 1'b1;
-      fork
-        hold(item.host, item.cls, 1'b0);
-        begin
-          agent.wait_presented(item.host, item.cls, PRESENT_TIMEOUT, credit_lane, cycle);
-          if (credit_lane >= 0) agent.send_now(lane, drop);
-        end
-      join
-
-      if (credit_lane < 0) begin
-        epm_log::error($sformatf("%s: no credit presented within %0d host cycles of the hold's end",
-                                 what, PRESENT_TIMEOUT));
-      end else if (!drop.no_credit) begin
-        epm_log::error($sformatf("%s: the host held a credit when the next one was presented, so the write went with one",
-                                 what));
-      end else begin
-        epm_log::info($sformatf("%s: credit presented on lane %0d in host cycle %0d, write without a credit sent in it",
-                                what, credit_lane, cycle));
+      read = directed(item.host, item.cls, limit, lane, int'(older.addr[9:0]));
+      if (drop_round) begin
+        drop      = new(OPC_WRITE, item.cls, older.addr, random.line());
+        drop.host = epm_host_t'(item.host);
+        drop.tag  = limit;
       end
-      expect_outcome(item, read, older, answered, what);
-      agent.log_lanes = 1'b0;
-
-      // Both messages in the host cycles intended, as the lane monitor saw them
-      if (credit_lane >= 0) begin
-        if (!credit_in(agent, item.host, item.cls, cycle)) begin
-          epm_log::error($sformatf("%s: lane monitor saw no credit in host cycle %0d", what, cycle));
-        end
-        expect_request(agent, item.host, limit, OPC_WRITE, lane, cycle,
-                       {what, ": write without a credit"});
-        expect_request(agent, item.host, limit, OPC_READ, lane, cycle + 1, {what, ": read"});
-      end
-
-      expect_protocol(1'b1, {"after the ", what});
-      env.apb.write(REG_INT_STATUS, 32'(1) << IRQ_PROTOCOL);
-      expect_protocol(1'b0, {"once cleared after the ", what});
-      expect_counter(REG_ERR_MALFORM, malformed, "MALFORMED");
-      wait_credits(item.host, item.cls, {"after the ", what});
-      env.wait_cycles(200);
-      expect_credits(item.host, item.cls, {"200 cycles after the ", what});
-    endtask
-
-    local task run_control(input epm_same_cycle_case_t item, input epm_host_req older);
-      epm_host_agent agent;
-      epm_host_req   read;
-      int            lane;
-      int            limit;
-      int            credit_lane;
-      longint        cycle;
-      int            held_credits;
-      int            answered;
-      string         what;
-      agent = env.agent_of(item.host);
-      lane  = env.lane_of(item.host);
-      limit = agent.credit_limit[item.host][item.cls];
-      what  = {"control round, ", case_text(item)};
-      epm_log::info($sformatf("%s, %0d credits", what, limit));
-
-      spend_held(item, what);
-      answered = env.sb.host_answered[item.host];
-      read     = directed(item.host, item.cls, limit, lane, int'(older.addr[9:0]));
       agent.lane_events.delete();
       agent.log_lanes = 1'b1;
       fork
@@ -1030,33 +965,47 @@ package epm_tests_check_pkg;
         begin
           agent.wait_presented(item.host, item.cls, PRESENT_TIMEOUT, credit_lane, cycle);
           held_credits = agent.credits[item.host][item.cls];
+          if (drop_round && credit_lane >= 0) agent.send_now(lane, drop);
         end
       join
 
       if (credit_lane < 0) begin
         epm_log::error($sformatf("%s: no credit presented within %0d host cycles of the hold's end",
                                  what, PRESENT_TIMEOUT));
-      end else if (held_credits != 0) begin
+      end else if (held_credits != 0 || (drop_round && !drop.no_credit)) begin
         epm_log::error($sformatf("%s: the host held %0d credits when the next one was presented",
                                  what, held_credits));
       end else begin
-        epm_log::info($sformatf("%s: credit presented on lane %0d in host cycle %0d, no credit held before it",
-                                what, credit_lane, cycle));
+        epm_log::info($sformatf("%s: credit presented on lane %0d in host cycle %0d, no credit held before it%s",
+                                what, credit_lane, cycle,
+                                drop_round ? ", write without a credit sent in it" : ""));
       end
       expect_outcome(item, read, older, answered, what);
       agent.log_lanes = 1'b0;
 
+      // Messages in the host cycles intended, as the lane monitor saw them
       if (credit_lane >= 0) begin
-        if (!credit_in(agent, item.host, item.cls, cycle)) begin
+        if (find_event(agent, 1'b1, item.host, int'(item.cls), -1, -1, cycle) < 0) begin
           epm_log::error($sformatf("%s: lane monitor saw no credit in host cycle %0d", what, cycle));
         end
-        if (request_in(agent, item.host, cycle)) begin
+        if (drop_round) begin
+          expect_request(agent, item.host, limit, OPC_WRITE, lane, cycle,
+                         {what, ": write without a credit"});
+        end else if (find_event(agent, 1'b0, item.host, -1, -1, -1, cycle) >= 0) begin
           epm_log::error($sformatf("%s: a message of the host in host cycle %0d, that of the credit",
                                    what, cycle));
         end
         expect_request(agent, item.host, limit, OPC_READ, lane, cycle + 1, {what, ": read"});
       end
-      expect_protocol(1'b0, {"after the ", what});
+
+      if (drop_round) begin
+        expect_protocol(1'b1, {"after the ", what});
+        env.apb.write(REG_INT_STATUS, 32'(1) << IRQ_PROTOCOL);
+        expect_protocol(1'b0, {"once cleared after the ", what});
+        expect_counter(REG_ERR_MALFORM, malformed, "MALFORMED");
+      end else begin
+        expect_protocol(1'b0, {"after the ", what});
+      end
       wait_credits(item.host, item.cls, {"after the ", what});
       env.wait_cycles(200);
       expect_credits(item.host, item.cls, {"200 cycles after the ", what});
@@ -1086,8 +1035,8 @@ package epm_tests_check_pkg;
       end
 
       foreach (cases[index]) begin
-        run_drop(cases[index], drop_older[index]);
-        run_control(cases[index], control_older[index]);
+        run_round(cases[index], drop_older[index], 1'b1);
+        run_round(cases[index], control_older[index], 1'b0);
       end
 
       // Every host holds its credits, none beyond
