@@ -64,7 +64,7 @@ LAT_HOT_ARGS := +test=lat_load +lat_hot=1 +lat_regions=pair +lat_window=18000 +l
 TOP_TESTS += direct_lat_hot_garnet
 direct_lat_hot_garnet_BUILD := direct
 direct_lat_hot_garnet_ARGS  := $(LAT_HOT_ARGS) +verilator+seed+7003 $(TOP_RUN)
-# Known failure: 99.9th percentile 93.6 cycles over an idle 40.8 (limit 80) over 1,141 reads, because a RD that waits out a REFsb of its bank meets a write batch
+# Known failure: its 99.9th percentile over 1,141 reads is the second-longest read, 93.6 cycles over an idle 40.8 (limit 80), a RD that waited out a REFsb of its bank and then a write batch
 direct_lat_hot_garnet_XFAIL := 1
 
 TOP_TESTS += switched_lat_hot_quartz

@@ -123,7 +123,7 @@ over clock phases of a closed-bank read on a quiet rank, 40.80 cycles in every r
 | Two-to-one read-write bandwidth, same-bank refresh on | 70% of peak | 70.6% of peak (1.411 lines per cycle), same hosts, regions and window | `direct_bandwidth_mixed` |
 | Latency class, 3 noisy ports, same-bank refresh | idle + 80 (99.9th pct.), idle + 200 (max) | +75.6 and +76.8 over 2,007 reads | `direct_lat_load_same_bank` |
 | Latency class, 3 noisy ports, same-bank, temperature flag | same | +78.0 and +79.2 over 2,005 reads | `direct_lat_load_hot` |
-| Latency class, 3 noisy ports, same-bank, temperature flag, every host on bank index 0 of both ranks | same | +93.6 and +108.0 over 1,141 reads | `direct_lat_hot_garnet` (known failure) |
+| Latency class, 3 noisy ports, same-bank, temperature flag, every host on bank index 0 of both ranks | same | +93.6 and +108.0 over idle are the second-longest and longest of 1,141 reads | `direct_lat_hot_garnet` (known failure) |
 | Latency class, 3 noisy ports, all-bank refresh | same | +174.0 and +176.4 over 2,007 reads | `direct_lat_load_all_bank` (known failure) |
 | Latency class, 15 noisy hosts, same-bank refresh | same | +76.8 and +78.0 over 2,003 reads | `switched_lat_load_same_bank` |
 | Latency class, 15 noisy hosts, same-bank, temperature flag, every host on bank index 0 of both ranks | same | +75.6 and +79.2 over 1,120 reads | `switched_lat_hot_quartz` |
@@ -255,11 +255,14 @@ weakness found while building the block. A release needs every one of them close
   subchannel, every other cause under 1.3%. Neither cause was fixed, and queues per
   host, class and subchannel were not built. The scheduler unit alone reaches 82.1%
   with same-bank refresh (`sched_bandwidth`).
-- The latency-class 99.9th percentile is missed with same-bank refresh at the doubled
-  rate of the temperature flag in `direct_lat_hot_garnet` (known failure): 93.6
-  cycles over an idle of 40.8 (limit 80), longest 108.0, over 1,141 reads with
-  every host on bank index 0 of both ranks. The scheduler unit's `sched_latency_hot`
-  (known failure) gives 97 and a longest of 102 over its idle. A REFsb of the read's
+- `direct_lat_hot_garnet` (known failure) fails its check of the latency-class 99.9th
+  percentile with same-bank refresh at the doubled rate of the temperature flag and
+  every host on bank index 0 of both ranks. Its 93.6 and 108.0 cycles over an idle of
+  40.8 are the second-longest and longest of 1,141 reads. Over so few reads the
+  nearest-rank 99.9th percentile is the second-longest read, so the run cannot show
+  whether more than 0.1% of reads exceed the limit of 80. The scheduler unit's
+  `sched_latency_hot` (known failure) gives 97 and a longest of 102 over its idle.
+  Its slow reads and those of the top-level test have one cause. A REFsb of the read's
   bank index issues just after the read arrives, the read's ACT follows tRFCsb
   later, and by then the read batch has expired, so writes hold the bus and the RD
   waits for the write-to-read turnaround. A read batch can also fill with RDs of the
