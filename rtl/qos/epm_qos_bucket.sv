@@ -15,52 +15,50 @@ module epm_qos_bucket (
 
   // Tokens are kept in 1/256 line, one spare bit above the depth for the add
   localparam int FRACTION_W = 8;
-  localparam int TOKEN_W = 16 + FRACTION_W + 1;
+  localparam int DEPTH_W = 16;
+  localparam int TOKEN_W = DEPTH_W + FRACTION_W + 1;
 
   localparam logic [TOKEN_W-1:0] ONE_LINE = TOKEN_W'(1) << FRACTION_W;
+  localparam logic [TOKEN_W-1:0] TWO_LINES = TOKEN_W'(2) << FRACTION_W;
 
   // ---- Settings ----
-  // The refill limit and the full-bucket threshold are registered so that the
-  // update below is a single add and a select.
+  // The level of the next cycle is formed from the ports, so a commit cuts
+  // it and changes the rate in the cycle in which the other settings are
+  // registered in the unit.
+  logic               consume_r;
   logic [TOKEN_W-1:0] capacity;
-  logic [TOKEN_W-1:0] capacity_r;
-  logic [TOKEN_W-1:0] capacity_spent_r;
-  logic [TOKEN_W-1:0] room_r;
-  logic [TOKEN_W-1:0] rate_r;
+  logic [TOKEN_W-1:0] rate;
+  logic [DEPTH_W-1:0] depth_spent;
+  logic               depth_one;
+  logic               depth_two;
 
   assign capacity = {1'b0, i_depth, {FRACTION_W{1'b0}}};
+  assign rate = TOKEN_W'(i_rate);
+  assign depth_spent = (consume_r && (i_depth != '0)) ? i_depth - DEPTH_W'(1) : i_depth;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      capacity_r       <= '0;
-      capacity_spent_r <= '0;
-      room_r           <= '0;
-      rate_r           <= '0;
-    end else begin
-      capacity_r       <= capacity;
-      capacity_spent_r <= (capacity >= ONE_LINE) ? capacity - ONE_LINE : '0;
-      room_r           <= (capacity >= TOKEN_W'(i_rate)) ? capacity - TOKEN_W'(i_rate) : '0;
-      rate_r           <= TOKEN_W'(i_rate);
-    end
-  end
+  // Depth of at least one and two lines beyond the pending spend
+  assign depth_one = consume_r ? (i_depth[DEPTH_W-1:1] != '0) : (i_depth != '0);
+  assign depth_two   = consume_r ? ((i_depth[DEPTH_W-1:2] != '0) || (&i_depth[1:0])) :
+      (i_depth[DEPTH_W-1:1] != '0);
 
   // ---- Refill and spend ----
-  // A grant spends one line in the cycle after it, and only in-profile grants
-  // spend, so the bucket never goes below zero.
-  // A depth lowered by a commit can leave too few tokens for a grant already
-  // made, so the spend is clamped at zero.
-  logic               consume_r;
+  // A grant spends one line in the cycle after it, after the refill is capped
+  // at the depth. Only in-profile grants spend, but a depth lowered by a
+  // commit can leave too few tokens for a grant already made, so the spend
+  // is clamped at zero.
   logic [TOKEN_W-1:0] tokens_r;
   logic [TOKEN_W-1:0] tokens_nxt;
+  logic [  TOKEN_W:0] gained;
   logic [  TOKEN_W:0] refilled;
   logic               full;
 
-  assign full     = (tokens_r >= room_r);
-  assign refilled = {1'b0, tokens_r} + {1'b0, rate_r} - {1'b0, (consume_r ? ONE_LINE : '0)};
+  assign gained   = {1'b0, tokens_r} + {1'b0, rate};
+  assign full     = (gained >= {1'b0, capacity});
+  assign refilled = gained - {1'b0, (consume_r ? ONE_LINE : '0)};
 
   always_comb begin
     if (full) begin
-      tokens_nxt = consume_r ? capacity_spent_r : capacity_r;
+      tokens_nxt = {1'b0, depth_spent, {FRACTION_W{1'b0}}};
     end else if (refilled[TOKEN_W]) begin
       tokens_nxt = '0;
     end else begin
@@ -89,9 +87,11 @@ module epm_qos_bucket (
   // The grant of the previous cycle is not yet in tokens_r
   assign o_in_profile = consume_r ? two_lines_r : one_line_r;
 
-  // Profile of the next cycle, before this cycle's grant is known
-  assign o_next_one   = (tokens_nxt[TOKEN_W-1:FRACTION_W] != '0);
-  assign o_next_two   = (tokens_nxt[TOKEN_W-1:FRACTION_W+1] != '0);
+  // Profile of the next cycle, before this cycle's grant is known. The capped
+  // level holds a line while both the refilled level and the depth do, so the
+  // flags skip the select of the level.
+  assign o_next_one   = !refilled[TOKEN_W] && (refilled[TOKEN_W-1:FRACTION_W] != '0) && depth_one;
+  assign o_next_two   = !refilled[TOKEN_W] && (refilled[TOKEN_W-1:FRACTION_W+1] != '0) && depth_two;
 
   // ---- Assertions ----
 `ifndef SYNTHESIS
@@ -100,12 +100,13 @@ module epm_qos_bucket (
   else $error("epm_qos_bucket: token spent while out of profile");
 
   a_tokens_within_capacity :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $stable(
-      capacity_r
-  ) && $past(
-      $stable(capacity_r)
-  ) |-> tokens_r <= capacity_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tokens_nxt <= capacity)
   else $error("epm_qos_bucket: tokens above the bucket depth");
+
+  a_flags_match_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_next_one == (tokens_nxt >= ONE_LINE) && o_next_two == (tokens_nxt >= TWO_LINES))
+  else $error("epm_qos_bucket: profile flags differ from the next level");
 `endif
 
 endmodule
