@@ -184,6 +184,7 @@ module tb_epm_qos #(
   int lat_delays[$];
   int two_grant_cycles;
   int last_bypass_cycle = -10;
+  int last_grant_cycle[MAX_HOSTS];
   int clear_beside_bypass;
   int deferred_cycles;
 
@@ -473,6 +474,11 @@ module tb_epm_qos #(
   // beside a bypassed read of the same cycle
   localparam int POOL_PATH_CYCLES = 3;
   localparam int BESIDE_BYPASS_CYCLES = 4;
+  localparam int GRANT_TO_STAGE_B = 2;
+
+  // Host and lane of the token commit phase
+  localparam int COMMIT_HOST = 3;
+  localparam int COMMIT_LANE = SWITCHED ? 0 : 3;
 
   // Reservations seen by stage A. Its grant comes two cycles before stage B
   // and uses the settings of the cycle before the grant, because they pass a
@@ -627,6 +633,7 @@ module tb_epm_qos #(
           last_bypass_cycle = int'(cycle);
         end
         first_grant_delay.push_back(int'(cycle) - r.arrival);
+        last_grant_cycle[host] = int'(cycle);
         tag_busy[host][got.tag] = 0;
       end else if (got.source == SRC_CLEAR) begin
         clear_grants++;
@@ -1122,6 +1129,140 @@ module tb_epm_qos #(
     free_max = 200;
     retire_min = 20;
     retire_max = 300;
+
+    // ---- Commit of the token settings ----
+    // Host 3, with a full bucket, gets RATE 0, DEPTH 0 and CAP_MODE 1 in one
+    // cycle, with its read limit changed beside them, and CAP_MODE is either
+    // set already or set by the same change. One bandwidth-class read of host
+    // 3 arrives at the empty unit, from the cycle before the change to three
+    // cycles after it. Every setting is new for admission from the cycle after
+    // the change, and a read that skips stage A is admitted in its stage B
+    // cycle, so only the read of the cycle before may pass. A waiting read is
+    // released by a RATE raise or a CAP_MODE clear, and either change lets
+    // stage A grant it in the next cycle, two cycles before stage B.
+    note_phase("token commit");
+    host_enable = '0;
+    host_enable[COMMIT_HOST] = 1'b1;
+    traffic(0, 0, 0);
+    retire_min = 2;
+    retire_max = 10;
+    for (int capped_before = 1; capped_before >= 0; capped_before--) begin
+      for (int offset = -1; offset <= 3; offset++) begin
+        int commit_cycle;
+        int release_cycle;
+        bit by_rate;
+
+        by_rate = ((offset + capped_before) % 2) == 0;
+        @(negedge clk);
+        qos_host[COMMIT_HOST].cap_mode    = capped_before[0];
+        qos_host[COMMIT_HOST].token_rate  = 16'd256;
+        qos_host[COMMIT_HOST].token_depth = 16'd64;
+        qos_host[COMMIT_HOST].read_limit  = SWITCHED ? 9'd16 : 9'd128;
+        wait_cycles(80);
+        mark = grants_of_host[COMMIT_HOST];
+
+        // A shot taken at an edge arrives in the cycle that the next falling
+        // edge starts, like the settings driven at that edge
+        commit_cycle = -1;
+        for (int step = -2; step <= 3; step++) begin
+          @(posedge clk);
+          if (step == offset) shot(COMMIT_LANE, COMMIT_HOST, CLASS_BW, 1'b0, 1);
+          @(negedge clk);
+          if (step == 0) begin
+            commit_cycle = int'(cycle) + 1;
+            qos_host[COMMIT_HOST].cap_mode    = 1'b1;
+            qos_host[COMMIT_HOST].token_rate  = 16'd0;
+            qos_host[COMMIT_HOST].token_depth = 16'd0;
+            qos_host[COMMIT_HOST].read_limit  = 9'd8;
+          end
+        end
+        wait_cycles(30);
+
+        if (offset < 0) begin
+          if (grants_of_host[COMMIT_HOST] != mark + 1 || last_grant_cycle[COMMIT_HOST] != commit_cycle)
+            fail($sformatf(
+                 "read arriving one cycle before a token commit (cap %0d) not in stage B at %0d",
+                 capped_before,
+                 commit_cycle
+                 ));
+          continue;
+        end
+        if (grants_of_host[COMMIT_HOST] != mark || queue_of[COMMIT_HOST][CLASS_BW].size() != 1) begin
+          fail($sformatf(
+               "read arriving %0d cycles after a token commit (cap %0d) admitted out of profile",
+               offset,
+               capped_before
+               ));
+          continue;
+        end
+
+        // A deeper bucket gives no tokens while the rate is 0
+        @(negedge clk);
+        qos_host[COMMIT_HOST].token_depth = 16'd64;
+        wait_cycles(20);
+        if (grants_of_host[COMMIT_HOST] != mark) fail("capped read admitted with no tokens");
+
+        @(negedge clk);
+        release_cycle = int'(cycle) + 1;
+        if (by_rate) qos_host[COMMIT_HOST].token_rate = 16'd256;
+        else qos_host[COMMIT_HOST].cap_mode = 1'b0;
+        wait_cycles(10);
+        if (grants_of_host[COMMIT_HOST] != mark + 1 ||
+            last_grant_cycle[COMMIT_HOST] != release_cycle + 1 + GRANT_TO_STAGE_B)
+          fail($sformatf(
+               "capped read released by a %s change at %0d reached stage B at %0d, expected %0d",
+               by_rate ? "RATE" : "CAP_MODE",
+               release_cycle,
+               last_grant_cycle[COMMIT_HOST],
+               release_cycle + 1 + GRANT_TO_STAGE_B
+               ));
+      end
+    end
+
+    // An empty capped bucket whose RATE is raised from 0 to 1/4 line holds k/4
+    // line in the k-th cycle of the new rate, so its host is in profile from
+    // the fourth. A read arriving in the third cycle is admitted in the fourth
+    // and skips stage A, and a read arriving in the second waits for stage A
+    // to grant it in the fourth.
+    for (int arrive = 2; arrive <= 3; arrive++) begin
+      int release_cycle;
+      int expected_cycle;
+
+      @(negedge clk);
+      qos_host[COMMIT_HOST].cap_mode    = 1'b1;
+      qos_host[COMMIT_HOST].token_rate  = 16'd0;
+      qos_host[COMMIT_HOST].token_depth = 16'd0;
+      wait_cycles(5);
+      @(negedge clk);
+      qos_host[COMMIT_HOST].token_depth = 16'd64;
+      wait_cycles(5);
+      mark = grants_of_host[COMMIT_HOST];
+      release_cycle = -1;
+      for (int step = 0; step <= 3; step++) begin
+        @(posedge clk);
+        if (step == arrive) shot(COMMIT_LANE, COMMIT_HOST, CLASS_BW, 1'b0, 1);
+        @(negedge clk);
+        if (step == 0) begin
+          release_cycle = int'(cycle) + 1;
+          qos_host[COMMIT_HOST].token_rate = 16'd64;
+        end
+      end
+      wait_cycles(20);
+      expected_cycle = release_cycle + 4 + ((arrive == 3) ? 0 : GRANT_TO_STAGE_B);
+      if (grants_of_host[COMMIT_HOST] != mark + 1 ||
+          last_grant_cycle[COMMIT_HOST] != expected_cycle)
+        fail($sformatf(
+             "read arriving %0d cycles after a RATE raise reached stage B at %0d, expected %0d",
+             arrive,
+             last_grant_cycle[COMMIT_HOST],
+             expected_cycle
+             ));
+    end
+    default_settings();
+    host_enable = '1;
+    retire_min  = 20;
+    retire_max  = 300;
+    drain(5000);
 
     // ---- Held writes ----
     note_phase("held writes");
