@@ -115,9 +115,11 @@ less every grant on its way to stage B, this cycle's grant included. The free
 counts fall only by admissions, so no grant is made on a taken entry, and an
 entry freed by the tracker is used one cycle later than the count shows it.
 
-The QoS settings pass one register in the unit. The look-ahead registers take
-them from the register block's outputs, because they hold the values of the next
-cycle, so a commit changes every setting of admission in the same cycle. After the
+The look-ahead registers and the token buckets take the host QoS settings from
+the register block's outputs, because they form the values of the next cycle, so a
+commit changes every setting of admission in the same cycle. A bucket forms its next
+level from the new ``RATE`` and ``DEPTH`` in the cycle in which they arrive, which
+makes the cut of a lowered ``DEPTH`` part of that cycle's update. After the
 grant the pool read, the credit return and stage B each take a register stage of
 their own. A grant whose port is flushed in the grant cycle or the cycle after is
 dropped in the pool read cycle, with no credit and no stage B.
@@ -127,10 +129,13 @@ queue in its own cycle, so a request that waits in the pool reaches stage B thre
 cycles after it arrives. Whether a queue holds one entry or more is kept in flags
 beside its count, so no count add lies before a request vector.
 
-The empty bypass reads only registers of the unit (the room of the current cycle,
-the read budget, the token profile, the empty flags and a flag set while the head
-of the clear queue ranks on idle capacity) besides the arriving request, so the
-idle path keeps one admission cycle. The flag is a flop of its own beside the
+The empty bypass reads registers of the unit (the room of the current cycle, the
+read budget, the empty flags and a flag set while the head of the clear queue ranks
+on idle capacity) besides the arriving request, so the idle path keeps one admission
+cycle. Its token test takes the bucket's one-line flag of the next cycle and
+``CAP_MODE`` from the unit's port, because the bypassed read spends its line in its
+stage B cycle. A ``COMMIT`` that reaches the unit in the arrival cycle therefore
+governs both the test and the spend, and no grant spends tokens in a bypass cycle. The flag is a flop of its own beside the
 rank flops of the clear request vector, so the bypass adds no load to the
 arbiter's inputs. A zero write on idle capacity does not stop the bypass,
 because a host read ranks above it in stage A anyway. A zero write granted in

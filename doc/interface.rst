@@ -1147,9 +1147,9 @@ between admission and their response.
 
 The QoS settings changed by one ``COMMIT`` all take effect for admission in the
 same core cycle. With ``c`` the access phase of the ``COMMIT`` write, requests
-written into the ingress pool from cycle ``c + 3`` are decoded with the new ranges
+written into the ingress pool from cycle ``c + 2`` are decoded with the new ranges
 and checked against the new ``LAT_ENABLE``, and admission stage A grants from cycle
-``c + 2`` under the new QoS settings.
+``c + 1`` under the new QoS settings.
 
 12.2 Background Clear
 ---------------------

@@ -166,8 +166,8 @@ this tree.
 | decode (direct) | 45,880 | 4,233 | +193 ps | `o_req[23]`, register to port |
 | decode (switched) | 59,760 | 5,439 | +193 ps | `o_err_report[42]`, register to port |
 | extent_mgr (direct), by module | 159,920 | 20,846 | +149 ps | a clear slot state register to `o_clear_active[1]` |
-| qos (direct) | 131,961 (48 macros) | 20,095 | +62 ps | `i_trk_retire[19]` to the budget unit's retire count |
-| qos (switched), by module | 373,897 (16 macros) | 42,676 | -1,073 ps | the request stage's rank through the arbiter and budget unit to its next request, register to register, 60 cells |
+| qos (direct) | 130,093 (48 macros) | 19,878 | +22 ps | `i_trk_retire[14]` to the budget unit's retire count. Register to register +27 ps, the request stage's rank to its next request |
+| qos (switched), by module | 369,083 (16 macros) | 42,018 | -1,045 ps | the request stage's rank through the arbiter and budget unit to its next request, register to register |
 | tracker (direct), by module | 222,231 | 25,493 | -796 ps | `i_col_issue[20]` to `o_sched_alloc[110]` through the unit. Also `i_col_issue[7]` to a partition's write pins -249 ps, a partition's read valid to `o_sched_alloc[33]` -99 ps |
 | tracker (switched), by module | 212,710 | 24,447 | -814 ps | `i_col_issue[24]` to `o_sched_alloc[147]` through the unit. Also `i_col_issue` to a partition's write pins -250 ps, `i_dp_line_valid` to `o_dp_line_ready` -201 ps, `i_adm_valid` to `o_wb_write` -147 ps |
 | sched (direct) | 144,030 | 16,060 | -195 ps | `i_alloc[24]` to the read queue's ACT-ready register; `o_ref_done` -13 ps |
@@ -289,16 +289,13 @@ weakness found while building the block. A release needs every one of them close
   lines at random over its own regions, hosts 0 and 2 over regions 0 to 7 (rank 0)
   and hosts 1 and 3 over regions 8 to 15 (rank 1), so only the four hosts together
   reach every bank, where section 11 draws each request's line over every bank.
-- A `COMMIT` that lowers `DEPTH` takes effect for stage A grants at `c + 3`, a cycle
-  after the other QoS settings (section 12.1 gives one cycle for all), because the
-  bucket registers its depth before its look-ahead. A bandwidth-class read that takes
-  the empty bypass in cycle `c + 2` of such a commit spends its line at `c + 3`, when
-  the bucket already shows the host out of profile, so the assertion
-  `a_spend_in_profile` of the token bucket fails on legal traffic. The spend is
-  clamped at zero, so no data is wrong. This was found by a unit-level probe of the
-  registers, one decoder and the QoS unit, which is not a committed test.
-  `RSV_READ`, `RSV_WRITE` and the minimum rates are plain RW registers, not
+- `RSV_READ`, `RSV_WRITE` and the minimum rates are plain RW registers, not
   shadowed, and take effect two and three cycles after their write.
+- A read that takes the empty bypass is tested against the token profile and
+  `CAP_MODE` of its stage B cycle, but against the read budget and room of its
+  arrival cycle. A read that bypasses in the cycle in which a `COMMIT` reaches the
+  QoS unit is therefore admitted under the new token settings and the old
+  `READ_LIMIT`. No test covers a `COMMIT` that changes `READ_LIMIT` beside such a read.
 - The crossing FIFO proof (`cdc_fifo`) holds no-overwrite, pop order, held words,
   pop data and a stored word shown within six read cycles, at depth 80 in each
   direction, and a cover task reaches a push, a pop, a full FIFO and a flush. At
@@ -351,10 +348,10 @@ weakness found while building the block. A release needs every one of them close
     the same cycle, and the arrivals are set per module for both builds, so that
     path gets a budget of -35% of the period. Both host ports miss hold by 2 ps
     before layout at the register-file macro pins, with no hold repair.
-  - The switched QoS misses by 1,073 ps inside the unit, on the single-cycle loop
+  - The switched QoS misses by 1,045 ps inside the unit, on the single-cycle loop
     from the request stage's rank through the arbiter of 16 hosts and the budget
-    unit to the next request, 60 cells deep. The direct QoS, with four hosts, meets
-    timing at +62 ps. Closing it needs the arbitration split over two cycles.
+    unit to the next request. The direct QoS, with four hosts, meets timing at
+    +22 ps. Closing it needs the arbitration split over two cycles.
   - The scheduler misses by 195 ps from its allocation input to the read queue's
     ACT-ready register, and by 13 ps and 7 ps to `o_ref_done` and `o_fw_done`.
   - The switched host port also misses by 224 ps on its response credit loop,
