@@ -129,13 +129,13 @@ queue in its own cycle, so a request that waits in the pool reaches stage B thre
 cycles after it arrives. Whether a queue holds one entry or more is kept in flags
 beside its count, so no count add lies before a request vector.
 
-The empty bypass reads registers of the unit (the room of the current cycle, the
-read budget, the empty flags and a flag set while the head of the clear queue ranks
-on idle capacity) besides the arriving request, so the idle path keeps one admission
-cycle. Its token test takes the bucket's one-line flag of the next cycle and
-``CAP_MODE`` from the unit's port, because the bypassed read spends its line in its
-stage B cycle. A ``COMMIT`` that reaches the unit in the arrival cycle therefore
-governs both the test and the spend, and no grant spends tokens in a bypass cycle. The flag is a flop of its own beside the
+The empty bypass reads only registers of the unit (the room of the current cycle,
+the read budget, the token profile, the empty flags and a flag set while the head
+of the clear queue ranks on idle capacity) besides the arriving request, so the
+idle path keeps one admission cycle. A bypassed read passes its token test in its
+arrival cycle and spends its line in its stage B cycle, so the bucket checks that
+spend against the profile of the cycle before. A ``COMMIT`` that lowers ``DEPTH``
+between the two cuts the level first, and the spend is clamped at zero. The flag is a flop of its own beside the
 rank flops of the clear request vector, so the bypass adds no load to the
 arbiter's inputs. A zero write on idle capacity does not stop the bypass,
 because a host read ranks above it in stage A anyway. A zero write granted in

@@ -1146,10 +1146,12 @@ host read only while fewer than ``READ_LIMIT`` reads of the host are in flight
 between admission and their response.
 
 The QoS settings changed by one ``COMMIT`` all take effect for admission in the
-same core cycle. With ``c`` the access phase of the ``COMMIT`` write, requests
-written into the ingress pool from cycle ``c + 2`` are decoded with the new ranges
-and checked against the new ``LAT_ENABLE``, and admission stage A grants from cycle
-``c + 1`` under the new QoS settings.
+same core cycle. With ``c`` the access phase of the ``COMMIT`` write (the core
+cycle in which ``PSEL`` and ``PENABLE`` are both high), requests written into the
+ingress pool from cycle ``c + 3`` are decoded with the new ranges and checked
+against the new ``LAT_ENABLE``, and admission stage A grants from cycle ``c + 2``
+under the new QoS settings, the token buckets included. A read that skips stage A
+in cycle ``c + 2`` or later is admitted under the new settings.
 
 12.2 Background Clear
 ---------------------

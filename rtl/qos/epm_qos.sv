@@ -81,36 +81,31 @@ module epm_qos
   localparam int LEVEL_W = $clog2(LEVELS);
 
   // ---- Settings ----
-  // The look-ahead registers of stage A, the token buckets and the token test
-  // of the empty bypass take the host settings from the ports, because they
-  // form the next cycle's values, so a commit reaches all of them in the same
-  // cycle. The other settings pass one register here.
-  logic [15:0] clear_min_rate_r;
-  logic [15:0] scrub_min_rate_r;
-  logic [ 4:0] rsv_read_r;
-  logic [ 4:0] rsv_write_r;
+  // Every setting passes one register in this unit, so a commit reaches all of
+  // them in the same cycle. The look-ahead registers of stage A and the token
+  // buckets take the settings from the ports, because they form the next
+  // cycle's values.
+  logic [NHOSTS-1:0] cap_mode_r;
+  logic [      15:0] clear_min_rate_r;
+  logic [      15:0] scrub_min_rate_r;
+  logic [       4:0] rsv_read_r;
+  logic [       4:0] rsv_write_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      cap_mode_r       <= '0;
       clear_min_rate_r <= '0;
       scrub_min_rate_r <= '0;
       rsv_read_r       <= '0;
       rsv_write_r      <= '0;
     end else begin
+      for (int host = 0; host < NHOSTS; host++) begin
+        cap_mode_r[host] <= i_qos_host[host].cap_mode;
+      end
       clear_min_rate_r <= i_qos_global.clear_min_rate;
       scrub_min_rate_r <= i_qos_global.scrub_min_rate;
       rsv_read_r       <= i_qos_global.rsv_read;
       rsv_write_r      <= i_qos_global.rsv_write;
-    end
-  end
-
-  // Settings of hosts beyond this build
-  logic unused_hosts;
-
-  always_comb begin
-    unused_hosts = 1'b0;
-    for (int host = NHOSTS; host < MAX_HOSTS; host++) begin
-      unused_hosts ^= ^i_qos_host[host];
     end
   end
 
@@ -301,6 +296,8 @@ module epm_qos
   logic [NHOSTS-1:0] in_profile_nxt;
   logic [NHOSTS-1:0] profile_one;
   logic [NHOSTS-1:0] profile_two;
+  logic [NHOSTS-1:0] grant_spend;
+  logic [NHOSTS-1:0] bypass_spend_host;
   logic [NHOSTS-1:0] consume;
 
   for (genvar host = 0; host < NHOSTS; host++) begin : g_bucket
@@ -309,7 +306,8 @@ module epm_qos
         .i_rst_n     (i_rst_n),
         .i_rate      (i_qos_host[host].token_rate),
         .i_depth     (i_qos_host[host].token_depth),
-        .i_consume   (consume[host]),
+        .i_spend     (grant_spend[host]),
+        .i_spend_late(bypass_spend_host[host]),
         .o_in_profile(in_profile[host]),
         .o_next_one  (profile_one[host]),
         .o_next_two  (profile_two[host])
@@ -692,12 +690,9 @@ module epm_qos
   // and tokens in that cycle too, and the request vectors of that cycle are
   // all cleared, because their room and limit registers do not yet show the
   // bypass. So no bypass follows a bypass directly, and a request arriving
-  // with a bypassed read waits one cycle more.
-  //
-  // The token test takes the profile and CAP_MODE of the next cycle, in which
-  // the line is spent, so a commit in between cannot leave a spend out of
-  // profile. Nothing else spends in the bypass cycle, so the bucket's
-  // one-line flag is that profile.
+  // with a bypassed read waits one cycle more. The line is spent a cycle after
+  // the token test, so the bucket checks that spend against the profile of the
+  // test's cycle, and a commit in between can cut the level before the spend.
 
   assign unit_empty = (&pool_empty) && (park_valid == '0) && (clear_empty || clear_idle) &&
       scrub_empty && ((fetch_valid & ~fetch_clear) == '0) && !defer_busy;
@@ -712,7 +707,7 @@ module epm_qos
       bypass_ok[lane] = unit_empty && !bypass_stage && i_req_valid[lane] &&
           !arrive_req[lane].is_write && !lane_flush[lane] && (host < NHOSTS) &&
           (lat ? read_ok_lat[arrive_req[lane].sc] : read_ok_bw[arrive_req[lane].sc]) &&
-          below_one[host] && (lat || profile_one[host] || !cap_mode_nxt[host]);
+          below_one[host] && (lat || in_profile[host] || !cap_mode_r[host]);
       bypass_lat[lane] = bypass_ok[lane] && lat;
     end
 
@@ -742,7 +737,7 @@ module epm_qos
   always_comb begin
     for (int lane = 0; lane < NLANES; lane++) begin
       bypass_spend[lane] = (arrive_req[lane].cls == CLASS_BW) &&
-          profile_one[arrive_req[lane].host[HOST_INDEX_W-1:0]];
+          in_profile[arrive_req[lane].host[HOST_INDEX_W-1:0]];
     end
   end
 
@@ -782,22 +777,24 @@ module epm_qos
 
   // ---- Host and subchannel accounting ----
   always_comb begin
-    read_grants = '0;
-    consume     = '0;
+    read_grants       = '0;
+    grant_spend       = '0;
+    bypass_spend_host = '0;
     for (int q = 0; q < QUEUES; q++) begin
       if (granted[q] && !req_write[q]) begin
         read_grants[q>>1] = read_grants[q>>1] + 2'd1;
       end
       if (granted[q] && !q[0] && in_profile[q>>1]) begin
-        consume[q>>1] = 1'b1;
+        grant_spend[q>>1] = 1'b1;
       end
     end
     if (bypass_stage) begin
       read_grants[bypass_stage_host] = read_grants[bypass_stage_host] + 2'd1;
       if (bypass_spend_r) begin
-        consume[bypass_stage_host] = 1'b1;
+        bypass_spend_host[bypass_stage_host] = 1'b1;
       end
     end
+    consume = grant_spend | bypass_spend_host;
 
     // A bypassed read is in stage B one cycle after it arrived, and counted
     // there with the busy entries
@@ -956,10 +953,6 @@ module epm_qos
   a_bypass_counted_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bypass_stage |-> grant_valid == '0)
   else $error("epm_qos: grant in the cycle after a bypass");
-
-  a_bypass_no_spend :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bypass_go |-> consume == '0)
-  else $error("epm_qos: token spend in a bypass cycle");
 
   a_bypass_pop_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

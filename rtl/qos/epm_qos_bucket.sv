@@ -7,7 +7,8 @@ module epm_qos_bucket (
     input  logic        i_rst_n,
     input  logic [15:0] i_rate,
     input  logic [15:0] i_depth,
-    input  logic        i_consume,
+    input  logic        i_spend,
+    input  logic        i_spend_late,
     output logic        o_in_profile,
     output logic        o_next_one,
     output logic        o_next_two
@@ -77,7 +78,7 @@ module epm_qos_bucket (
       one_line_r  <= 1'b0;
       two_lines_r <= 1'b0;
     end else begin
-      consume_r   <= i_consume;
+      consume_r   <= i_spend || i_spend_late;
       tokens_r    <= tokens_nxt;
       one_line_r  <= o_next_one;
       two_lines_r <= o_next_two;
@@ -96,8 +97,17 @@ module epm_qos_bucket (
   // ---- Assertions ----
 `ifndef SYNTHESIS
   a_spend_in_profile :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_consume |-> o_in_profile)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_spend |-> o_in_profile)
   else $error("epm_qos_bucket: token spent while out of profile");
+
+  // A late spend belongs to a grant made in the cycle before
+  a_late_spend_in_profile :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_spend_late |-> $past(o_in_profile))
+  else $error("epm_qos_bucket: late token spent while out of profile");
+
+  a_one_spend :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_spend && i_spend_late))
+  else $error("epm_qos_bucket: two spends in one cycle");
 
   a_tokens_within_capacity :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tokens_nxt <= capacity)

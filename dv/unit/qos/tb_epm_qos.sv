@@ -1136,8 +1136,9 @@ module tb_epm_qos #(
     // set already or set by the same change. One bandwidth-class read of host
     // 3 arrives at the empty unit, from the cycle before the change to three
     // cycles after it. Every setting is new for admission from the cycle after
-    // the change, and a read that skips stage A is admitted in its stage B
-    // cycle, so only the read of the cycle before may pass. A waiting read is
+    // the change, and a read that skips stage A is tested in its arrival
+    // cycle, so the reads of the cycle before and of the change cycle pass and
+    // the later ones wait. A waiting read is
     // released by a RATE raise or a CAP_MODE clear, and either change lets
     // stage A grant it in the next cycle, two cycles before stage B.
     note_phase("token commit");
@@ -1178,12 +1179,14 @@ module tb_epm_qos #(
         end
         wait_cycles(30);
 
-        if (offset < 0) begin
-          if (grants_of_host[COMMIT_HOST] != mark + 1 || last_grant_cycle[COMMIT_HOST] != commit_cycle)
+        if (offset <= 0) begin
+          if (grants_of_host[COMMIT_HOST] != mark + 1 ||
+              last_grant_cycle[COMMIT_HOST] != commit_cycle + offset + 1)
             fail($sformatf(
-                 "read arriving one cycle before a token commit (cap %0d) not in stage B at %0d",
+                 "read arriving %0d cycles after a token commit (cap %0d) not in stage B at %0d",
+                 offset,
                  capped_before,
-                 commit_cycle
+                 commit_cycle + offset + 1
                  ));
           continue;
         end
@@ -1221,10 +1224,9 @@ module tb_epm_qos #(
 
     // An empty capped bucket whose RATE is raised from 0 to 1/4 line holds k/4
     // line in the k-th cycle of the new rate, so its host is in profile from
-    // the fourth. A read arriving in the third cycle is admitted in the fourth
-    // and skips stage A, and a read arriving in the second waits for stage A
-    // to grant it in the fourth.
-    for (int arrive = 2; arrive <= 3; arrive++) begin
+    // the fourth. A read arriving in the fourth cycle skips stage A, and a
+    // read arriving in the third waits for stage A to grant it in the fourth.
+    for (int arrive = 3; arrive <= 4; arrive++) begin
       int release_cycle;
       int expected_cycle;
 
@@ -1238,7 +1240,7 @@ module tb_epm_qos #(
       wait_cycles(5);
       mark = grants_of_host[COMMIT_HOST];
       release_cycle = -1;
-      for (int step = 0; step <= 3; step++) begin
+      for (int step = 0; step <= 4; step++) begin
         @(posedge clk);
         if (step == arrive) shot(COMMIT_LANE, COMMIT_HOST, CLASS_BW, 1'b0, 1);
         @(negedge clk);
@@ -1248,7 +1250,7 @@ module tb_epm_qos #(
         end
       end
       wait_cycles(20);
-      expected_cycle = release_cycle + 4 + ((arrive == 3) ? 0 : GRANT_TO_STAGE_B);
+      expected_cycle = release_cycle + 4 + ((arrive == 4) ? 1 : GRANT_TO_STAGE_B);
       if (grants_of_host[COMMIT_HOST] != mark + 1 ||
           last_grant_cycle[COMMIT_HOST] != expected_cycle)
         fail($sformatf(

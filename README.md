@@ -291,11 +291,6 @@ weakness found while building the block. A release needs every one of them close
   reach every bank, where section 11 draws each request's line over every bank.
 - `RSV_READ`, `RSV_WRITE` and the minimum rates are plain RW registers, not
   shadowed, and take effect two and three cycles after their write.
-- A read that takes the empty bypass is tested against the token profile and
-  `CAP_MODE` of its stage B cycle, but against the read budget and room of its
-  arrival cycle. A read that bypasses in the cycle in which a `COMMIT` reaches the
-  QoS unit is therefore admitted under the new token settings and the old
-  `READ_LIMIT`. No test covers a `COMMIT` that changes `READ_LIMIT` beside such a read.
 - The crossing FIFO proof (`cdc_fifo`) holds no-overwrite, pop order, held words,
   pop data and a stored word shown within six read cycles, at depth 80 in each
   direction, and a cover task reaches a push, a pop, a full FIFO and a flush. At
