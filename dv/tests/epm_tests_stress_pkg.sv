@@ -919,15 +919,879 @@ package epm_tests_stress_pkg;
   endclass
 
   // ==========================================================================
+  // Sparse traffic under random QoS commits
+  // ==========================================================================
+
+  // Offsets of a pool arrival from a COMMIT, in core cycles from the first
+  // cycle of its access phase
+  localparam int OFFSET_FIRST = -2;
+  localparam int OFFSET_LAST  = 6;
+  localparam int OFFSETS      = OFFSET_LAST - OFFSET_FIRST + 1;
+
+  // A request is written into the ingress pool in the core cycle that
+  // begins at the fifth core edge after the first host edge after the one
+  // that samples it (specification, section 10).
+  localparam int POOL_CORE_EDGES = 5;
+
+  // Settings of a COMMIT govern admission from the second cycle after its
+  // access phase (specification, section 12.1).
+  localparam int COMMIT_EFFECT_CYCLES = 2;
+
+  // The host sees an admitted request's response at least this many core
+  // cycles after its admission cycle begins: that cycle itself, 2.4 cycles
+  // of crossing and the host cycle in which the response is presented.
+  localparam real ADMIT_SEEN_CYCLES = 4.0;
+
+  // A request credit enters the return FIFO three cycles after a read that
+  // skips stage A arrives, and five or more after a request that waits in
+  // the pool (specification, sections 10 and 12.4).
+  localparam int CREDIT_BYPASS_CYCLES = 3;
+  localparam int CREDIT_POOLED_CYCLES = 5;
+
+  // Testbench limit on the life of a request whose host was neither capped
+  // nor held to a read limit of 0 meanwhile. The specification gives no
+  // such bound, and sparse traffic answers in a few hundred cycles.
+  localparam int HOLD_LIMIT_CYCLES = 20000;
+
+  // Core cycles allowed for the drain after the last COMMIT
+  localparam int DRAIN_LIMIT_CYCLES = 60000;
+
+  // Switched build: hosts without traffic keep a small read limit, so that
+  // the limits of all hosts stay within the specified 256.
+  localparam int SW_IDLE_READ_LIMIT = 4;
+
+  // Tolerance when two simulation times name the same clock edge
+  localparam realtime EDGE_SLACK_PS = 10.0;
+
+  // One request of the sparse stream and its pool arrival
+  class epm_sparse_req;
+    epm_host_req req;
+    int          host;
+    bit          planned;
+    int          edges;
+    realtime     arrival;
+    bit          idle;
+
+    function new(input epm_host_req req, input int host, input bit planned);
+      this.req     = req;
+      this.host    = host;
+      this.planned = planned;
+      edges        = 0;
+      arrival      = NEVER;
+      idle         = 1'b0;
+    endfunction
+  endclass
+
+  // QoS settings of every host from one COMMIT on
+  class epm_commit_rec;
+    realtime       at;
+    bit            shot;
+    epm_qos_host_t qos     [MAX_HOSTS];
+    bit            lowered [MAX_HOSTS];
+
+    // First cycle in which admission uses these settings
+    function realtime effect();
+      return at + COMMIT_EFFECT_CYCLES * CORE_PERIOD_PS;
+    endfunction
+  endclass
+
+  // A request of the class and opcode given may not be admitted under qos
+  function automatic bit qos_blocks(input epm_qos_host_t qos, input epm_class_e cls,
+                                    input logic [OPC_W-1:0] opcode);
+    if (cls == CLASS_BW && qos.cap_mode && qos.token_depth == 0) return 1'b1;
+    return opcode == OPC_READ && qos.read_limit == 0;
+  endfunction
+
+  // ==========================================================================
+  // Sparse request source
+  // ==========================================================================
+
+  // Each host starts a request, or now and then a short burst, with a small
+  // chance in every host cycle of every lane. A request goes out only while
+  // its host holds a credit of its class, so that a host held by its bucket
+  // never blocks a lane. A planned request goes out in one given host cycle
+  // or not at all.
+  class epm_sparse_source extends epm_host_source;
+    epm_host_agent agent;
+    epm_random     random;
+    int            hosts      [$];
+    bit            active;
+    int            permille;
+    int            burst_percent;
+    int            read_percent;
+    int            lat_percent;
+    int            region     [MAX_HOSTS];
+    int            burst_left [MAX_HOSTS];
+    epm_haddr_t    hot        [MAX_HOSTS][$];
+    realtime       quiet_until;
+
+    epm_host_req   plan;
+    int            plan_host;
+    int            plan_lane;
+    realtime       plan_at;
+    int            plans_sent;
+    int            plans_missed;
+
+    epm_sparse_req handed     [$];
+
+    function new(input epm_host_agent agent, input logic [31:0] salt);
+      this.agent    = agent;
+      random        = new(salt);
+      active        = 1'b0;
+      permille      = 10;
+      burst_percent = 10;
+      read_percent  = 60;
+      lat_percent   = 25;
+      quiet_until   = 0.0;
+      plan          = null;
+      plans_sent    = 0;
+      plans_missed  = 0;
+      foreach (burst_left[host]) begin
+        burst_left[host] = 0;
+        region[host]     = 0;
+      end
+    endfunction
+
+    function void add(input int host, input int region_number, input int hot_lines);
+      hosts.push_back(host);
+      region[host] = region_number;
+      for (int index = 0; index < hot_lines; index++) begin
+        hot[host].push_back(haddr_make(UNIT_OWN, region_number, random.range(0, 1023)));
+      end
+    endfunction
+
+    virtual function int pending();
+      return active ? 1 : 0;
+    endfunction
+
+    function epm_haddr_t line(input int host);
+      if (random.chance(20)) return hot[host][random.range(0, hot[host].size() - 1)];
+      return haddr_make(UNIT_OWN, region[host], random.range(0, 1023));
+    endfunction
+
+    function epm_host_req make(input int host, input logic [OPC_W-1:0] opcode,
+                               input epm_class_e cls);
+      epm_host_req req;
+      req      = new(opcode, cls, line(host), opcode == OPC_WRITE ? random.line() : '0);
+      req.host = epm_host_t'(host);
+      return req;
+    endfunction
+
+    local function epm_host_req hand(input epm_host_req req, input int host, input bit planned);
+      epm_sparse_req item;
+      item = new(req, host, planned);
+      handed.push_back(item);
+      return req;
+    endfunction
+
+    virtual function epm_host_req next(input int lane, input realtime now);
+      epm_host_req req;
+      int          host;
+      int          first;
+      bit          plan_cycle;
+      if (!active) return null;
+
+      // Planned request, in its own host cycle only
+      plan_cycle = plan != null && now > plan_at - EDGE_SLACK_PS && now < plan_at + EDGE_SLACK_PS;
+      if (plan != null && now >= plan_at + EDGE_SLACK_PS) begin
+        plan = null;
+        plans_missed++;
+      end
+      if (plan_cycle && lane == plan_lane) begin
+        req  = plan;
+        plan = null;
+        if (agent.credits[plan_host][int'(req.cls)] == 0) begin
+          plans_missed++;
+          return null;
+        end
+        plans_sent++;
+        return hand(req, plan_host, 1'b1);
+      end
+      if (now < quiet_until) return null;
+
+      // Random requests and bursts
+      first = random.range(0, hosts.size() - 1);
+      for (int step = 0; step < hosts.size(); step++) begin
+        host = hosts[(first + step) % hosts.size()];
+        if (plan_cycle && host == plan_host) continue;
+        if (burst_left[host] == 0) begin
+          if (random.range(0, 999) >= permille) continue;
+          burst_left[host] = random.chance(burst_percent) ? random.range(2, 8) : 1;
+        end
+        req = make(host, random.chance(read_percent) ? OPC_READ : OPC_WRITE,
+                   random.chance(lat_percent) ? CLASS_LAT : CLASS_BW);
+        if (agent.credits[host][int'(req.cls)] == 0) continue;
+        burst_left[host]--;
+        return hand(req, host, 1'b0);
+      end
+      return null;
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Random COMMITs under sparse traffic
+  // ==========================================================================
+
+  // Two to four hosts send sparse reads and writes of both classes, with
+  // short bursts, so that requests often reach an empty controller and skip
+  // stage A. Meanwhile the QoS shadow registers of random hosts are changed
+  // and committed at random times: DEPTH and RATE raised and lowered (0 and
+  // 1 line and RATE 0 included), CAP_MODE set and cleared and READ_LIMIT
+  // changed. Every other event is a shot: the settings of every host are
+  // first committed with tokens to spare, then one host's DEPTH is lowered
+  // by a COMMIT placed so that a planned bandwidth-class request of that host
+  // reaches the pool a chosen number of cycles after the access phase, most
+  // often after a quiet spell in which the controller empties.
+  //
+  // Besides the scoreboard, the test checks that no bandwidth-class request
+  // that reaches the pool while its host is capped with a DEPTH of 0, and no
+  // read that reaches it while READ_LIMIT is 0, is answered before a later
+  // COMMIT lifts that setting, and that no request of a host that stayed
+  // uncapped and unlimited is held past HOLD_LIMIT_CYCLES. The run ends with
+  // a COMMIT that uncaps every host, then drains.
+  class epm_test_commit_sparse extends epm_test;
+    epm_sparse_source sources [DIRECT_PORTS];
+    int               hosts   [$];
+    epm_qos_host_t    live    [MAX_HOSTS];
+    epm_commit_rec    commits [$];
+    epm_sparse_req    pending [$];
+    epm_sparse_req    arrived [$];
+    bit               trace;
+
+    // ---- Statistics ----
+    int               shots;
+    int               shots_late;
+    int               lowering_commits;
+    int               blocked_checked;
+    int               held_checked;
+
+    function new(input epm_env env);
+      super.new(env);
+      trace            = $test$plusargs("commit_trace");
+      shots            = 0;
+      shots_late       = 0;
+      lowering_commits = 0;
+      blocked_checked  = 0;
+      held_checked     = 0;
+    endfunction
+
+    function epm_sparse_source source_of(input int host);
+      return sources[env.agent_of(host).port];
+    endfunction
+
+    // ========================================================================
+    // Setup and traffic
+    // ========================================================================
+
+    function void pick_hosts();
+      int choices[$];
+      int count;
+      int index;
+      choices = env.mem_hosts;
+      count   = random.range(2, 4);
+      while (hosts.size() < count) begin
+        index = random.range(0, choices.size() - 1);
+        hosts.push_back(choices[index]);
+        choices.delete(index);
+      end
+      hosts.sort();
+    endfunction
+
+    function bit has_traffic(input int host);
+      foreach (hosts[index]) if (hosts[index] == host) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function void use_setup();
+      env.setup.refresh.same_bank = random.chance(50);
+      if (!env.switched) return;
+      for (int host = 0; host < env.hosts; host++) begin
+        if (!has_traffic(host)) env.setup.host[host].qos.read_limit = 9'(SW_IDLE_READ_LIMIT);
+      end
+    endfunction
+
+    function void use_sources();
+      int port;
+      for (port = 0; port < env.ports; port++) begin
+        sources[port]               = new(env.agents[port], 32'(16 + port));
+        sources[port].permille      = random.range(4, 12);
+        sources[port].burst_percent = random.range(5, 20);
+        sources[port].read_percent  = random.range(50, 75);
+        sources[port].lat_percent   = random.range(15, 35);
+        env.agents[port].source     = sources[port];
+        env.agents[port].knobs.rsp_slots     = random.range(8, 24);
+        env.agents[port].knobs.hold_max      = random.range(0, 4);
+        env.agents[port].log_returns         = 1'b1;
+      end
+      foreach (hosts[index]) begin
+        source_of(hosts[index]).add(hosts[index], random.range(0, 15), random.range(4, 12));
+      end
+    endfunction
+
+    // One write to each host's region, so that its demand clear has run
+    // before the sparse traffic starts and no later write parks.
+    task warm();
+      epm_host_req      writes[$];
+      epm_host_req      req;
+      epm_host_agent    agent;
+      epm_sparse_source source;
+      foreach (hosts[index]) begin
+        source   = source_of(hosts[index]);
+        agent    = env.agent_of(hosts[index]);
+        req      = source.make(hosts[index], OPC_WRITE, CLASS_BW);
+        req.lane = env.lane_of(hosts[index]);
+        agent.urgent.push_back(req);
+        writes.push_back(req);
+      end
+      foreach (writes[index]) wait_answer(writes[index], 40000);
+    endtask
+
+    function void traffic_on(input bit on);
+      for (int port = 0; port < env.ports; port++) sources[port].active = on;
+    endfunction
+
+    function void traffic_quiet(input realtime resume_at);
+      for (int port = 0; port < env.ports; port++) sources[port].quiet_until = resume_at;
+    endfunction
+
+    // ========================================================================
+    // Pool arrivals
+    // ========================================================================
+
+    // Counts core edges behind every request sent, and records its arrival
+    // with whether any other request was in flight at that edge.
+    task monitor();
+      epm_sparse_req item;
+      realtime       now;
+      forever begin
+        @(env.ctl.core_cb);
+        now = $realtime;
+        for (int port = 0; port < env.ports; port++) begin
+          while (sources[port].handed.size() != 0) pending.push_back(sources[port].handed.pop_front());
+        end
+        for (int index = 0; index < pending.size();) begin
+          item = pending[index];
+          if (item.req.port >= 0 && now > item.req.sent + 2.0 * HOST_PERIOD_PS) item.edges++;
+          if (item.edges == POOL_CORE_EDGES) begin
+            item.arrival = now;
+            item.idle    = env.sb.outstanding <= 1;
+            if (trace) begin
+              epm_log::info($sformatf("arrival of %s%s%s", item.req.text(),
+                                      item.planned ? ", planned" : "", item.idle ? ", idle" : ""));
+            end
+            arrived.push_back(item);
+            pending.delete(index);
+          end else begin
+            index++;
+          end
+        end
+      end
+    endtask
+
+    // ========================================================================
+    // QoS settings
+    // ========================================================================
+
+    function int pick_depth();
+      case (random.range(0, 9))
+        0, 1:    return 0;
+        2, 3:    return 1;
+        4:       return 2;
+        5, 6:    return random.range(3, 16);
+        7:       return 64;
+        8:       return random.range(17, 128);
+        default: return random.range(129, 1024);
+      endcase
+    endfunction
+
+    function int pick_rate();
+      case (random.range(0, 9))
+        0, 1:    return 0;
+        2:       return 1;
+        3:       return random.range(2, 15);
+        4, 5:    return random.range(16, 255);
+        6:       return 256;
+        7:       return random.range(257, 4096);
+        8:       return 65535;
+        default: return random.range(0, 65535);
+      endcase
+    endfunction
+
+    // Switched limits of the traffic hosts sum to at most 192, beside the
+    // others' SW_IDLE_READ_LIMIT each
+    function int pick_read_limit(input bit nonzero);
+      int limit;
+      case (random.range(0, 7))
+        0:       limit = 0;
+        1:       limit = 1;
+        2:       limit = 2;
+        3:       limit = random.range(3, 8);
+        4:       limit = 16;
+        5:       limit = random.range(9, 48);
+        default: limit = env.switched ? 48 : 128;
+      endcase
+      if (nonzero && limit == 0) limit = 1;
+      return limit;
+    endfunction
+
+    function epm_qos_host_t random_qos(input epm_qos_host_t qos);
+      if (random.chance(60)) qos.token_depth = 16'(pick_depth());
+      if (random.chance(60)) qos.token_rate = 16'(pick_rate());
+      if (random.chance(40)) qos.cap_mode = random.chance(45);
+      if (random.chance(25)) qos.read_limit = 9'(pick_read_limit(1'b0));
+      return qos;
+    endfunction
+
+    // Writes the shadow registers whose fields change
+    task shadow(input int host, input epm_qos_host_t qos);
+      epm_qos_host_t old;
+      old = env.fw.shadow_qos[host];
+      if (qos.cap_mode != old.cap_mode || qos.lat_enable != old.lat_enable) begin
+        env.apb.write(qos_addr(host, QOS_CTRL_OFS), {30'h0, qos.cap_mode, qos.lat_enable});
+      end
+      if (qos.token_depth != old.token_depth || qos.token_rate != old.token_rate) begin
+        env.apb.write(qos_addr(host, QOS_TOKEN_OFS), {qos.token_depth, qos.token_rate});
+      end
+      if (qos.read_limit != old.read_limit) begin
+        env.apb.write(qos_addr(host, QOS_LIMIT_OFS), {23'h0, qos.read_limit});
+      end
+      env.fw.shadow_qos[host] = qos;
+    endtask
+
+    // COMMIT from the next core edge. Its access phase begins at the edge
+    // after, and the write completes in that cycle.
+    task commit(input bit shot);
+      epm_commit_rec record;
+      bit            lowered;
+      @(env.ctl.core_cb);
+      record      = new();
+      record.at   = $realtime + CORE_PERIOD_PS;
+      record.shot = shot;
+      lowered     = 1'b0;
+      for (int host = 0; host < MAX_HOSTS; host++) begin
+        record.qos[host]     = env.fw.shadow_qos[host];
+        record.lowered[host] = env.fw.shadow_qos[host].token_depth < live[host].token_depth;
+        lowered |= record.lowered[host];
+      end
+      env.fw.commit();
+      if (env.apb.last_waits != 1) begin
+        epm_log::error($sformatf("COMMIT took %0d access cycles, expected 1", env.apb.last_waits));
+      end
+      if (trace) begin
+        foreach (hosts[index]) begin
+          epm_log::info($sformatf("COMMIT access phase at %0t: host %0d DEPTH %0d to %0d, RATE %0d, CAP_MODE %0d, READ_LIMIT %0d",
+                                  record.at, hosts[index], live[hosts[index]].token_depth,
+                                  record.qos[hosts[index]].token_depth,
+                                  record.qos[hosts[index]].token_rate,
+                                  record.qos[hosts[index]].cap_mode,
+                                  record.qos[hosts[index]].read_limit));
+        end
+      end
+      foreach (live[host]) live[host] = record.qos[host];
+      if (lowered) lowering_commits++;
+      commits.push_back(record);
+    endtask
+
+    // ========================================================================
+    // Events
+    // ========================================================================
+
+    task random_commit();
+      int count;
+      int host;
+      count = random.range(1, hosts.size());
+      for (int index = 0; index < count; index++) begin
+        host = hosts[random.range(0, hosts.size() - 1)];
+        shadow(host, random_qos(env.fw.shadow_qos[host]));
+      end
+      env.wait_cycles(random.range(0, 20));
+      commit(1'b0);
+      env.wait_cycles(random.range(5, 60));
+    endtask
+
+    // Offset of the planned arrival from the access phase
+    function int pick_offset();
+      if (random.chance(75)) return random.range(1, 3);
+      return random.range(OFFSET_FIRST, OFFSET_LAST);
+    endfunction
+
+    task shot();
+      epm_qos_host_t    qos;
+      epm_sparse_source source;
+      epm_host_agent    agent;
+      epm_host_req      req;
+      int               host;
+      int               offset;
+      int               refill;
+      int               edges;
+      bit               quiet;
+      realtime          now;
+      realtime          send_at;
+      realtime          arrive_at;
+      realtime          call_at;
+      host   = hosts[random.range(0, hosts.size() - 1)];
+      source = source_of(host);
+      agent  = env.agent_of(host);
+      quiet  = random.chance(70);
+      shots++;
+
+      // Tokens to spare for every host, so that held requests leave the pool
+      refill = 0;
+      foreach (hosts[index]) begin
+        qos             = env.fw.shadow_qos[hosts[index]];
+        qos.token_depth = 16'(random.range(2, 16));
+        qos.token_rate  = 16'(random.range(256, 2048));
+        qos.cap_mode    = random.chance(50);
+        if (qos.read_limit == 0) qos.read_limit = 9'(pick_read_limit(1'b1));
+        shadow(hosts[index], qos);
+        if ((int'(qos.token_depth) * LINE_TOKENS) / int'(qos.token_rate) + 1 > refill) begin
+          refill = (int'(qos.token_depth) * LINE_TOKENS) / int'(qos.token_rate) + 1;
+        end
+      end
+      commit(1'b0);
+      if (quiet) traffic_quiet(NEVER);
+      env.wait_cycles(refill + random.range(10, 40));
+
+      // A lower DEPTH for the host, maybe with other changes beside it
+      qos = env.fw.shadow_qos[host];
+      case (random.range(0, 9))
+        0, 1, 2, 3: qos.token_depth = 16'd0;
+        4, 5, 6:    qos.token_depth = 16'd1;
+        default:    qos.token_depth = 16'(random.range(0, int'(qos.token_depth) - 1));
+      endcase
+      if (random.chance(70)) qos.token_rate = 16'(pick_rate());
+      qos.cap_mode = random.chance(50);
+      if (random.chance(20)) qos.read_limit = 9'(pick_read_limit(1'b0));
+      shadow(host, qos);
+      foreach (hosts[index]) begin
+        if (hosts[index] != host && random.chance(30)) begin
+          shadow(hosts[index], random_qos(env.fw.shadow_qos[hosts[index]]));
+        end
+      end
+
+      // Planned request: sent at a host edge two to three host cycles ahead,
+      // and the COMMIT started two edges before its access phase
+      @(env.ctl.core_cb);
+      now       = $realtime;
+      offset    = pick_offset();
+      send_at   = agent.cycle_start + HOST_PERIOD_PS *
+                  $ceil((now + 2.0 * HOST_PERIOD_PS - agent.cycle_start) / HOST_PERIOD_PS);
+      edges     = int'($floor((send_at + 2.0 * HOST_PERIOD_PS - now) / CORE_PERIOD_PS)) + 1;
+      arrive_at = now + (edges + POOL_CORE_EDGES - 1) * CORE_PERIOD_PS;
+      call_at   = arrive_at - (offset + 1) * CORE_PERIOD_PS;
+      req       = source.make(host, random.chance(85) ? OPC_READ : OPC_WRITE, CLASS_BW);
+      source.plan      = req;
+      source.plan_host = host;
+      source.plan_lane = random.range(0, agent.lanes - 1);
+      source.plan_at   = send_at;
+      if (quiet) traffic_quiet(send_at);
+      while ($realtime < call_at - 1.5 * CORE_PERIOD_PS) @(env.ctl.core_cb);
+      commit(1'b1);
+      if (commits[$].at > call_at + 1.5 * CORE_PERIOD_PS) shots_late++;
+      if (trace) begin
+        epm_log::info($sformatf("shot on host %0d: DEPTH %0d RATE %0d CAP_MODE %0d READ_LIMIT %0d, %s planned at offset %0d",
+                                host, qos.token_depth, qos.token_rate, qos.cap_mode, qos.read_limit,
+                                req.opcode == OPC_READ ? "read" : "write", offset));
+      end
+      env.wait_cycles(random.range(10, 60));
+    endtask
+
+    // ========================================================================
+    // Checks after the drain
+    // ========================================================================
+
+    // Index of the last COMMIT whose settings govern an arrival
+    function int commit_of(input realtime at);
+      int low;
+      int high;
+      int middle;
+      low  = 0;
+      high = commits.size() - 1;
+      while (low < high) begin
+        middle = (low + high + 1) / 2;
+        if (commits[middle].effect() <= at + EDGE_SLACK_PS) low = middle;
+        else high = middle - 1;
+      end
+      return low;
+    endfunction
+
+    // An answered request must not have been admitted under settings that
+    // hold it: its admission falls after its arrival, and before the host
+    // saw the answer by ADMIT_SEEN_CYCLES.
+    function void check_blocked(input epm_sparse_req item);
+      int      first;
+      int      last;
+      realtime lifted;
+      first = commit_of(item.arrival);
+      if (!qos_blocks(commits[first].qos[item.host], item.req.cls, item.req.opcode)) return;
+      blocked_checked++;
+      lifted = NEVER;
+      for (last = first + 1; last < commits.size(); last++) begin
+        if (!qos_blocks(commits[last].qos[item.host], item.req.cls, item.req.opcode)) begin
+          lifted = commits[last].effect();
+          break;
+        end
+      end
+      if (item.req.answered - ADMIT_SEEN_CYCLES * CORE_PERIOD_PS <= lifted) begin
+        epm_log::error($sformatf(
+                       "%s reached the pool at %0t, %0d cycles after the COMMIT at %0t (CAP_MODE %0d, DEPTH %0d, READ_LIMIT %0d), and was answered OK at %0t, before the settings that hold it were lifted at %0t",
+                       item.req.text(), item.arrival,
+                       int'($floor((item.arrival - commits[first].at) / CORE_PERIOD_PS + 0.5)),
+                       commits[first].at, commits[first].qos[item.host].cap_mode,
+                       commits[first].qos[item.host].token_depth,
+                       commits[first].qos[item.host].read_limit, item.req.answered, lifted));
+      end
+    endfunction
+
+    // A request of a host that was neither capped nor held to a read limit
+    // of 0 from its arrival to its answer
+    function void check_held(input epm_sparse_req item);
+      int first;
+      first = commit_of(item.arrival);
+      for (int index = first; index < commits.size(); index++) begin
+        if (index > first && commits[index].effect() > item.req.answered) break;
+        if (commits[index].qos[item.host].cap_mode || commits[index].qos[item.host].read_limit == 0) begin
+          return;
+        end
+      end
+      held_checked++;
+      if (item.req.answered - item.req.sent > HOLD_LIMIT_CYCLES * CORE_PERIOD_PS) begin
+        epm_log::error($sformatf("%s of a host without a cap or a zero read limit took %0t",
+                                 item.req.text(), item.req.answered - item.req.sent));
+      end
+    endfunction
+
+    task check_requests();
+      foreach (arrived[index]) begin
+        if (arrived[index].req.answered == 0.0) begin
+          epm_log::error($sformatf("%s was never answered", arrived[index].req.text()));
+          continue;
+        end
+        if (arrived[index].req.rsp_status != STS_OK) begin
+          epm_log::error($sformatf("%s answered %s", arrived[index].req.text(),
+                                   arrived[index].req.rsp_status.name()));
+          continue;
+        end
+        check_blocked(arrived[index]);
+        check_held(arrived[index]);
+      end
+      if (pending.size() != 0) begin
+        epm_log::error($sformatf("%0d requests never reached the pool by the testbench's count",
+                                 pending.size()));
+      end
+    endtask
+
+    // ========================================================================
+    // Measurements
+    // ========================================================================
+
+    // Host edge in which a credit that enters the return FIFO in the cycle
+    // starting at a given time is taken by the agent: the third host edge
+    // after that cycle ends begins the host cycle that presents it, and the
+    // agent samples it at the edge after.
+    static function realtime credit_seen(input realtime sent, input realtime cycle_start);
+      realtime cycle_end;
+      cycle_end = cycle_start + CORE_PERIOD_PS;
+      return sent + HOST_PERIOD_PS * ($floor((cycle_end - sent) / HOST_PERIOD_PS) + 4.0);
+    endfunction
+
+    // Whether each idle arrival skipped stage A, from the time its credit
+    // came back: 0 skipped, 1 waited in the pool, 2 too early, 3 between
+    task classify_bypass(ref int kind[$]);
+      int      next_return[MAX_HOSTS][2];
+      int      host;
+      int      cls;
+      realtime seen;
+      realtime bypass_at;
+      realtime pooled_at;
+      epm_host_agent agent;
+      foreach (next_return[index, cls_index]) next_return[index][cls_index] = 0;
+      kind.delete();
+      foreach (arrived[index]) begin
+        kind.push_back(-1);
+        if (!arrived[index].idle) continue;
+        host  = arrived[index].host;
+        cls   = int'(arrived[index].req.cls);
+        agent = env.agent_of(host);
+        while (next_return[host][cls] < agent.returns[host][cls].size() &&
+               agent.returns[host][cls][next_return[host][cls]] <= arrived[index].arrival) begin
+          next_return[host][cls]++;
+        end
+        if (next_return[host][cls] >= agent.returns[host][cls].size()) continue;
+        seen      = agent.returns[host][cls][next_return[host][cls]];
+        bypass_at = credit_seen(arrived[index].req.sent,
+                                arrived[index].arrival + CREDIT_BYPASS_CYCLES * CORE_PERIOD_PS);
+        pooled_at = credit_seen(arrived[index].req.sent,
+                                arrived[index].arrival + CREDIT_POOLED_CYCLES * CORE_PERIOD_PS);
+        if (seen > bypass_at - EDGE_SLACK_PS && seen < bypass_at + EDGE_SLACK_PS) kind[index] = 0;
+        else if (seen > pooled_at - EDGE_SLACK_PS) kind[index] = 1;
+        else if (seen < bypass_at) kind[index] = 2;
+        else kind[index] = 3;
+      end
+    endtask
+
+    // Arrivals of the host whose DEPTH a COMMIT lowered, by offset from its
+    // access phase
+    task report_offsets();
+      int kind[$];
+      int bw_reads [OFFSETS];
+      int bw_idle  [OFFSETS];
+      int bw_bypass[OFFSETS];
+      int bw_writes[OFFSETS];
+      int lat_reads[OFFSETS];
+      int planned  [OFFSETS];
+      int outcome  [2][4];
+      int first;
+      int offset;
+      int slot;
+      int planned_sent;
+      int planned_missed;
+      string line;
+      classify_bypass(kind);
+      foreach (bw_reads[index]) begin
+        bw_reads[index]  = 0;
+        bw_idle[index]   = 0;
+        bw_bypass[index] = 0;
+        bw_writes[index] = 0;
+        lat_reads[index] = 0;
+        planned[index]   = 0;
+      end
+      foreach (outcome[op, index]) outcome[op][index] = 0;
+      foreach (arrived[index]) begin
+        if (kind[index] >= 0) outcome[arrived[index].req.opcode == OPC_READ ? 0 : 1][kind[index]]++;
+      end
+
+      first = 0;
+      foreach (commits[number]) begin
+        while (first < arrived.size() &&
+               arrived[first].arrival < commits[number].at + (OFFSET_FIRST - 1) * CORE_PERIOD_PS) begin
+          first++;
+        end
+        for (int index = first; index < arrived.size(); index++) begin
+          offset = int'($floor((arrived[index].arrival - commits[number].at) / CORE_PERIOD_PS + 0.5));
+          if (offset > OFFSET_LAST) break;
+          if (offset < OFFSET_FIRST || !commits[number].lowered[arrived[index].host]) continue;
+          slot = offset - OFFSET_FIRST;
+          if (arrived[index].req.cls == CLASS_LAT) begin
+            if (arrived[index].req.opcode == OPC_READ) lat_reads[slot]++;
+            continue;
+          end
+          if (arrived[index].req.opcode == OPC_WRITE) begin
+            bw_writes[slot]++;
+            continue;
+          end
+          bw_reads[slot]++;
+          if (arrived[index].idle) bw_idle[slot]++;
+          if (kind[index] == 0) bw_bypass[slot]++;
+          if (arrived[index].planned) planned[slot]++;
+        end
+      end
+
+      planned_sent   = 0;
+      planned_missed = 0;
+      for (int port = 0; port < env.ports; port++) begin
+        planned_sent   += sources[port].plans_sent;
+        planned_missed += sources[port].plans_missed;
+      end
+      epm_log::info($sformatf("%0d COMMITs, %0d of them lowering a DEPTH, %0d shots (%0d planned requests sent, %0d missed for want of a credit, %0d COMMITs late)",
+                              commits.size() - 1, lowering_commits, shots, planned_sent,
+                              planned_missed, shots_late));
+      epm_log::info($sformatf("%0d requests reached the pool, %0d with no other request in flight",
+                              arrived.size(), count_idle()));
+      epm_log::info($sformatf("idle arrivals by credit return: reads %0d skipped stage A, %0d waited in the pool, %0d too early, %0d between; writes %0d, %0d, %0d, %0d",
+                              outcome[0][0], outcome[0][1], outcome[0][2], outcome[0][3],
+                              outcome[1][0], outcome[1][1], outcome[1][2], outcome[1][3]));
+      epm_log::info("arrivals of the host after a COMMIT that lowered its DEPTH, by offset in core cycles from the access phase:");
+      epm_log::info("  offset   bw reads   idle   skipped A   planned   bw writes   lat reads");
+      for (int index = 0; index < OFFSETS; index++) begin
+        line = $sformatf("  %6d   %8d   %4d   %9d   %7d   %9d   %9d", index + OFFSET_FIRST,
+                         bw_reads[index], bw_idle[index], bw_bypass[index], planned[index],
+                         bw_writes[index], lat_reads[index]);
+        epm_log::info(line);
+      end
+      epm_log::info($sformatf("%0d answered requests checked against a cap with DEPTH 0 or a READ_LIMIT of 0, %0d against the hold limit",
+                              blocked_checked, held_checked));
+    endtask
+
+    function int count_idle();
+      int count = 0;
+      foreach (arrived[index]) if (arrived[index].idle) count++;
+      return count;
+    endfunction
+
+    // ========================================================================
+    // Run
+    // ========================================================================
+
+    virtual task run();
+      epm_commit_rec first;
+      int            events;
+      epm_qos_host_t qos;
+
+      pick_hosts();
+      use_setup();
+      env.bring_up();
+      foreach (live[host]) live[host] = env.fw.shadow_qos[host];
+      first    = new();
+      first.at = 0.0;
+      foreach (live[host]) begin
+        first.qos[host]     = live[host];
+        first.lowered[host] = 1'b0;
+      end
+      commits.push_back(first);
+      use_sources();
+      warm();
+      fork
+        monitor();
+      join_none
+      traffic_on(1'b1);
+      epm_log::info($sformatf("traffic hosts %p, %s refresh", hosts,
+                              env.setup.refresh.same_bank ? "same-bank" : "all-bank"));
+
+      events = plusarg_int("events", 500);
+      for (int round = 0; round < events; round++) begin
+        if (random.chance(50)) shot();
+        else random_commit();
+        if (round % 100 == 99) begin
+          epm_log::info($sformatf("event %0d: %0d COMMITs, %0d requests answered", round + 1,
+                                  commits.size() - 1, env.sb.answered));
+        end
+      end
+
+      // Every host uncapped, then the drain
+      foreach (hosts[index]) begin
+        qos             = env.fw.shadow_qos[hosts[index]];
+        qos.cap_mode    = 1'b0;
+        qos.token_depth = 16'd64;
+        qos.token_rate  = 16'd256;
+        qos.read_limit  = env.setup.host[hosts[index]].qos.read_limit;
+        shadow(hosts[index], qos);
+      end
+      commit(1'b0);
+      traffic_on(1'b0);
+      env.wait_quiet(DRAIN_LIMIT_CYCLES);
+      env.wait_cycles(64);
+      check_requests();
+      report_offsets();
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
   // Selection
   // ==========================================================================
 
   function automatic epm_test make_test(input string name, input epm_env env);
-    epm_test_stress stress;
+    epm_test_stress        stress;
+    epm_test_commit_sparse commit_sparse;
     case (name)
       "stress": begin
         stress = new(env);
         return stress;
+      end
+      "commit_sparse": begin
+        commit_sparse = new(env);
+        return commit_sparse;
       end
       default: return null;
     endcase
