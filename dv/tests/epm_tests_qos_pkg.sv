@@ -970,6 +970,452 @@ package epm_tests_qos_pkg;
   endclass
 
   // ==========================================================================
+  // Commit timing against the request crossing
+  // ==========================================================================
+
+  // Host 3 owns the only extent, and its bandwidth-class reads go to one line
+  // of region 0 written at the start. The core and host edges are taken from
+  // the clocks, the access phase of each COMMIT from the APB signals, and the
+  // pool-write cycle of a request from the crossing figure of section 10.
+  // An assertion of the design stops the run through Verilator's $stop at its
+  // first failure, so the run exits nonzero and fails.
+  virtual class epm_commit_timing_test extends epm_test;
+    localparam int      CAPPED         = 3;
+    localparam int      LINE           = 77;
+    localparam int      FULL_RATE      = 256;
+    localparam int      FULL_DEPTH     = 64;
+    // A core edge this close to a host edge cannot be placed by prediction
+    localparam realtime EDGE_MARGIN_PS = 2.0;
+
+    epm_host_agent agent;
+    int            lane;
+    epm_haddr_t    addr;
+    realtime       core_edge;
+    realtime       core_period;
+    realtime       commit_starts[$];
+    realtime       closest_edges;
+
+    function new(input epm_env env);
+      super.new(env);
+      core_edge     = 0.0;
+      core_period   = CORE_PERIOD_PS;
+      closest_edges = HOST_PERIOD_PS;
+      addr          = own_line(0, LINE);
+    endfunction
+
+    // ---- Clock and bus watchers ----
+    task watch_core();
+      forever begin
+        @(posedge env.ctl.i_core_clk);
+        if (core_edge != 0.0) core_period = $realtime - core_edge;
+        core_edge = $realtime;
+      end
+    endtask
+
+    // The first cycle of each COMMIT access phase, seen in its middle
+    task watch_commits();
+      bit access;
+      bit previous;
+      previous = 1'b0;
+      forever begin
+        @(negedge env.ctl.i_core_clk);
+        access = env.apb_vif.psel === 1'b1 && env.apb_vif.penable === 1'b1 &&
+            env.apb_vif.pwrite === 1'b1 && env.apb_vif.paddr === REG_COMMIT;
+        if (access && !previous) commit_starts.push_back(core_edge);
+        previous = access;
+      end
+    endtask
+
+    // First core edge strictly after a time, from the last edge seen
+    function realtime core_edge_after(input realtime at);
+      realtime next;
+      realtime gap;
+      next = core_edge + core_period * ($floor((at - core_edge) / core_period) + 1.0);
+      gap  = next - at;
+      if (core_period - gap < gap) gap = core_period - gap;
+      if (gap < closest_edges) closest_edges = gap;
+      return next;
+    endfunction
+
+    function bit edge_clear_of(input realtime at);
+      realtime next;
+      next = core_edge_after(at);
+      return next - at >= EDGE_MARGIN_PS && at - (next - core_period) >= EDGE_MARGIN_PS;
+    endfunction
+
+    // First host edge strictly after a time
+    function realtime host_edge_after(input realtime at);
+      realtime origin;
+      origin = agent.cycle_start;
+      return origin + HOST_PERIOD_PS * ($floor((at - origin) / HOST_PERIOD_PS) + 1.0);
+    endfunction
+
+    // Start of the pool-write cycle of a request sampled at a host edge
+    function realtime pool_start(input realtime sample_edge);
+      return core_edge_after(sample_edge + HOST_PERIOD_PS) + 4.0 * core_period;
+    endfunction
+
+    function int cycles_between(input realtime from, input realtime to);
+      return int'((to - from) / core_period);
+    endfunction
+
+    static function string cycle_text(input int offset);
+      if (offset > 0) return $sformatf("c + %0d", offset);
+      if (offset < 0) return $sformatf("c - %0d", -offset);
+      return "c";
+    endfunction
+
+    // ---- Setup ----
+    task start_block();
+      epm_host_req write;
+      for (int host = 0; host < env.hosts; host++) env.setup.host[host].extents.delete();
+      env.setup.host[CAPPED].extents.push_back(own_extent(CAPPED));
+      use_queues();
+      env.power_on();
+      env.apb.write(REG_CLEAR_RATE, 32'h0);
+      env.configure();
+      env.wait_ports_ready();
+      agent = env.agent_of(CAPPED);
+      lane  = env.lane_of(CAPPED);
+      fork
+        watch_core();
+        watch_commits();
+      join_none
+
+      // Data of its own in the line read by every round
+      write = send(CAPPED, OPC_WRITE, CLASS_BW, addr);
+      wait_answer(write, 80000);
+      env.wait_cycles(200);
+      agent.log_returns = 1'b1;
+    endtask
+
+    // Shadow QoS of the capped host, applied by the next COMMIT
+    task set_qos(input bit cap_mode, input int rate, input int depth);
+      epm_qos_host_t qos;
+      qos             = env.fw.shadow_qos[CAPPED];
+      qos.cap_mode    = cap_mode;
+      qos.token_rate  = 16'(rate);
+      qos.token_depth = 16'(depth);
+      env.apb.write(qos_addr(CAPPED, QOS_CTRL_OFS), {30'h0, qos.cap_mode, qos.lat_enable});
+      env.apb.write(qos_addr(CAPPED, QOS_TOKEN_OFS), {qos.token_depth, qos.token_rate});
+      env.fw.shadow_qos[CAPPED] = qos;
+    endtask
+
+    // COMMIT whose setup phase begins at the current core edge
+    task commit_now(output realtime access_start);
+      int count;
+      count = commit_starts.size();
+      env.fw.commit();
+      if (commit_starts.size() != count + 1) begin
+        $fatal(1, "%0d COMMIT access phases seen for one write", commit_starts.size() - count);
+      end
+      access_start = commit_starts[$];
+    endtask
+
+    function bit answered(input epm_host_req req);
+      return req.port >= 0 && req_item(req) == null;
+    endfunction
+
+    // One answer, status OK, for the host since a count taken earlier; the
+    // scoreboard has checked the data against the model
+    function void check_one_answer(input epm_host_req req, input int answers_before, input string what);
+      int count;
+      count = env.sb.host_answered[CAPPED] - answers_before;
+      if (count != 1) epm_log::error($sformatf("%s: %0d responses for host %0d, expected 1", what,
+                                               count, CAPPED));
+      if (!answered(req)) epm_log::error($sformatf("%s: %s never answered", what, req.text()));
+      else if (req.rsp_status != STS_OK) begin
+        epm_log::error($sformatf("%s: %s answered %s", what, req.text(), req.rsp_status.name()));
+      end
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // COMMIT that lowers DEPTH, read crossing beside it
+  // ==========================================================================
+
+  // Each round fills the capped host's bucket, writes RATE 0 and DEPTH 0 to
+  // the shadow and sends one read whose pool-write cycle lies at c + offset
+  // from the access phase c of the COMMIT that applies them. From c + 1 on
+  // the read must find the host out of profile and wait until a later COMMIT
+  // refills the bucket. Before that the empty bypass may take it under either
+  // setting, so only its single correct answer is checked.
+  class epm_test_commit_depth_cut extends epm_commit_timing_test;
+    localparam int FILL_CYCLES  = 100;
+    localparam int WATCH_CYCLES = 200;
+    localparam int TAIL_CYCLES  = 100;
+    localparam int PASSES       = 3;
+    localparam int OFFSET_FIRST = -1;
+    localparam int OFFSET_LAST  = 3;
+
+    int held  [OFFSET_LAST - OFFSET_FIRST + 1];
+    int served[OFFSET_LAST - OFFSET_FIRST + 1];
+
+    function new(input epm_env env);
+      super.new(env);
+      foreach (held[index]) begin
+        held[index]   = 0;
+        served[index] = 0;
+      end
+    endfunction
+
+    // Sends a read to be written into the pool in cycle c + offset and
+    // places the COMMIT's access phase c to match
+    task read_at_commit(input epm_host_req req, input int offset, output realtime access_start,
+                        output realtime pool);
+      realtime sample_edge;
+      realtime setup_edge;
+      int      seen;
+      do begin
+        @(negedge agent.vif[lane].i_clk);
+        sample_edge = agent.cycle_start + HOST_PERIOD_PS;
+      end while (!edge_clear_of(sample_edge + HOST_PERIOD_PS));
+      pool = pool_start(sample_edge);
+      if (agent.credits[CAPPED][CLASS_BW] == 0) begin
+        $fatal(1, "host %0d holds no bandwidth-class credit for the timed read", CAPPED);
+      end
+      req.host = epm_host_t'(CAPPED);
+      agent.send_now(lane, req);
+
+      // The driver's clocking block lowers the valid only when its own value
+      // changes, so the message placed from mid-cycle is taken down here.
+      @(negedge agent.vif[lane].i_clk);
+      agent.vif[lane].req_valid = 1'b0;
+
+      setup_edge = pool - (offset + 1) * core_period;
+      while ($realtime < setup_edge - core_period / 2) env.wait_cycles(1);
+      if ($realtime - setup_edge > 1.0 || setup_edge - $realtime > 1.0) begin
+        $fatal(1, "COMMIT setup edge missed: at %t, wanted %t", $realtime, setup_edge);
+      end
+      commit_now(access_start);
+      seen = cycles_between(access_start, pool);
+      if (seen != offset) begin
+        $fatal(1, "read placed at %s, wanted %s (COMMIT access phase at %t, pool write at %t)",
+               cycle_text(seen), cycle_text(offset), access_start, pool);
+      end
+    endtask
+
+    task round(input int pass, input int offset);
+      epm_host_req req;
+      realtime     access_start;
+      realtime     pool;
+      int          answers_before;
+      int          waited;
+      bit          early;
+      string       what;
+
+      // Full bucket under the cap
+      set_qos(1'b1, FULL_RATE, FULL_DEPTH);
+      env.fw.commit();
+      env.wait_cycles(FILL_CYCLES + random.range(0, 5));
+
+      // Lowering COMMIT with the read beside it
+      set_qos(1'b1, 0, 0);
+      answers_before = env.sb.host_answered[CAPPED];
+      req    = new(OPC_READ, CLASS_BW, addr);
+      read_at_commit(req, offset, access_start, pool);
+      what = $sformatf("pass %0d, read written into the pool in %s", pass, cycle_text(offset));
+
+      // No answer while the capped host has no tokens
+      waited = 0;
+      while (waited < WATCH_CYCLES && !answered(req)) begin
+        env.wait_cycles(1);
+        waited++;
+      end
+      early = answered(req);
+      if (early) served[offset - OFFSET_FIRST]++;
+      else held[offset - OFFSET_FIRST]++;
+      epm_log::info($sformatf("%s (COMMIT access phase at %t): %s", what, access_start,
+                              early ? $sformatf("answered %0d cycles after the pool write",
+                                                cycles_between(pool, req.answered)) :
+                                      $sformatf("held for %0d cycles", WATCH_CYCLES)));
+      if (offset >= 1 && early) begin
+        epm_log::error($sformatf("%s: answered %0d cycles after the pool write, while host %0d was capped with RATE 0 and DEPTH 0",
+                                 what, cycles_between(pool, req.answered), CAPPED));
+      end
+
+      // A refilling COMMIT releases it
+      set_qos(1'b1, FULL_RATE, FULL_DEPTH);
+      env.fw.commit();
+      wait_answer(req, 2000);
+      env.wait_cycles(TAIL_CYCLES);
+      check_one_answer(req, answers_before, what);
+    endtask
+
+    virtual task run();
+      start_block();
+      for (int pass = 0; pass < PASSES; pass++) begin
+        for (int offset = OFFSET_FIRST; offset <= OFFSET_LAST; offset++) round(pass, offset);
+      end
+      for (int offset = OFFSET_FIRST; offset <= OFFSET_LAST; offset++) begin
+        epm_log::info($sformatf("pool write in %s: %0d reads answered before the refill, %0d held",
+                                cycle_text(offset), served[offset - OFFSET_FIRST], held[offset - OFFSET_FIRST]));
+      end
+      epm_log::info($sformatf("closest core edge to a host edge used for placing: %.3f ps",
+                              closest_edges));
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // Bucket settings released by one COMMIT
+  // ==========================================================================
+
+  // A read of the capped host waits in the pool with no tokens, and one
+  // COMMIT releases it in one of three ways: CAP_MODE cleared, RATE raised
+  // or DEPTH raised. Every setting takes effect in the same core cycle, so
+  // the read's credit must come back in the same host cycle in all three,
+  // at every phase of the COMMIT against the host clock. Stage A grants in
+  // c + 2 under the new settings, the credit enters the return FIFO four
+  // cycles after the grant and reaches the host in the host cycle that
+  // begins at the third host edge after that cycle ends (sections 10 and
+  // 12.4), which is checked as well.
+  class epm_test_commit_same_cycle extends epm_commit_timing_test;
+    localparam int      SETTLE_CYCLES = 20;
+    localparam int      HOLD_CYCLES   = 40;
+    localparam int      TAIL_CYCLES   = 100;
+    localparam int      PHASES        = 6;
+    localparam int      VARIANTS      = 3;
+    localparam int      GRANT_AFTER   = 2;
+    localparam int      CREDIT_AFTER  = 4;
+    localparam realtime PHASE_STEP_PS = HOST_PERIOD_PS / PHASES;
+
+    realtime phase_origin;
+    realtime seen_after[PHASES][VARIANTS];
+
+    function new(input epm_env env);
+      super.new(env);
+    endfunction
+
+    static function string variant_text(input int variant);
+      case (variant)
+        0:       return "CAP_MODE cleared";
+        1:       return "RATE 0 to 256";
+        default: return "DEPTH 0 to 64";
+      endcase
+    endfunction
+
+    // Offset of a core edge within the host cycle
+    function realtime host_offset(input realtime at);
+      realtime offset;
+      offset = at - agent.cycle_start;
+      return offset - HOST_PERIOD_PS * $floor(offset / HOST_PERIOD_PS);
+    endfunction
+
+    // Six core edges fall at six offsets within the host cycle, spaced by a
+    // sixth of it; the phase numbers them from the first one seen.
+    function int phase_of(input realtime at);
+      int step;
+      step = int'((host_offset(at) - phase_origin) / PHASE_STEP_PS);
+      return ((step % PHASES) + PHASES) % PHASES;
+    endfunction
+
+    // Host edge at which the testbench samples the credit of a grant in c + 2
+    function realtime credit_expected(input realtime access_start);
+      realtime fifo_end;
+      realtime first;
+      realtime gap;
+      fifo_end = access_start + (GRANT_AFTER + CREDIT_AFTER + 1) * core_period;
+      first    = host_edge_after(fifo_end);
+      gap      = first - fifo_end;
+      if (HOST_PERIOD_PS - gap < gap) gap = HOST_PERIOD_PS - gap;
+      if (gap < closest_edges) closest_edges = gap;
+      if (gap < EDGE_MARGIN_PS) begin
+        epm_log::error($sformatf("core edge at %t lies %.3f ps from a host edge, too close to place the credit",
+                                 fifo_end, gap));
+      end
+      return first + 3.0 * HOST_PERIOD_PS;
+    endfunction
+
+    task variant_round(input int phase, input int variant);
+      epm_host_req req;
+      realtime     access_start;
+      realtime     expected;
+      realtime     seen;
+      int          answers_before;
+      int          returns;
+      int          waited;
+      string       what;
+      what = $sformatf("phase %0d, %s", phase, variant_text(variant));
+
+      // Empty bucket under the cap, then the variant's held settings
+      set_qos(1'b1, 0, 0);
+      env.fw.commit();
+      env.wait_cycles(SETTLE_CYCLES);
+      if (variant == 1) set_qos(1'b1, 0, FULL_DEPTH);
+      if (variant == 2) set_qos(1'b1, FULL_RATE, 0);
+      if (variant != 0) begin
+        env.fw.commit();
+        env.wait_cycles(SETTLE_CYCLES);
+      end
+
+      // Read held in the pool
+      answers_before = env.sb.host_answered[CAPPED];
+      returns = agent.returns[CAPPED][CLASS_BW].size();
+      req     = send(CAPPED, OPC_READ, CLASS_BW, addr);
+      wait_sent(req);
+      env.wait_cycles(HOLD_CYCLES);
+      if (answered(req) || agent.returns[CAPPED][CLASS_BW].size() != returns) begin
+        epm_log::error($sformatf("%s: read admitted before the releasing COMMIT", what));
+      end
+
+      // Releasing COMMIT at the phase
+      if (variant == 0) set_qos(1'b0, 0, 0);
+      else set_qos(1'b1, FULL_RATE, FULL_DEPTH);
+      do env.wait_cycles(1); while (phase_of($realtime + core_period) != phase);
+      commit_now(access_start);
+      expected = credit_expected(access_start);
+
+      waited = 0;
+      while (agent.returns[CAPPED][CLASS_BW].size() == returns && waited < 400) begin
+        env.wait_cycles(1);
+        waited++;
+      end
+      if (agent.returns[CAPPED][CLASS_BW].size() == returns) begin
+        epm_log::error($sformatf("%s: no credit within %0d cycles of the COMMIT", what, waited));
+        seen = NEVER;
+      end else begin
+        seen = agent.returns[CAPPED][CLASS_BW][returns];
+      end
+      seen_after[phase][variant] = seen - access_start;
+      epm_log::info($sformatf("%s: COMMIT access phase at %t (%.1f ps into the host cycle), credit seen at %t, %.2f host cycles later, expected at %t",
+                              what, access_start, host_offset(access_start), seen,
+                              (seen - access_start) / HOST_PERIOD_PS, expected));
+      if (seen != NEVER && (seen - expected > HOST_PERIOD_PS / 2 ||
+                            expected - seen > HOST_PERIOD_PS / 2)) begin
+        epm_log::error($sformatf("%s: credit seen at %t, %0d host cycles from %t, where a grant in c + 2 puts it",
+                                 what, seen, int'((seen - expected) / HOST_PERIOD_PS), expected));
+      end
+
+      wait_answer(req, 2000);
+      env.wait_cycles(TAIL_CYCLES);
+      check_one_answer(req, answers_before, what);
+    endtask
+
+    virtual task run();
+      realtime difference;
+      start_block();
+      env.wait_cycles(1);
+      phase_origin = host_offset($realtime);
+      phase_origin = phase_origin - PHASE_STEP_PS * $floor(phase_origin / PHASE_STEP_PS);
+      for (int phase = 0; phase < PHASES; phase++) begin
+        for (int variant = 0; variant < VARIANTS; variant++) variant_round(phase, variant);
+        for (int variant = 1; variant < VARIANTS; variant++) begin
+          difference = seen_after[phase][variant] - seen_after[phase][0];
+          if (difference > HOST_PERIOD_PS / 2 || -difference > HOST_PERIOD_PS / 2) begin
+            epm_log::error($sformatf("phase %0d: credit after %s %0d host cycles from that after %s",
+                                     phase, variant_text(variant),
+                                     int'(difference / HOST_PERIOD_PS), variant_text(0)));
+          end
+        end
+      end
+      epm_log::info($sformatf("closest core edge to a host edge used for placing: %.3f ps",
+                              closest_edges));
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
   // Selection
   // ==========================================================================
 
@@ -978,6 +1424,8 @@ package epm_tests_qos_pkg;
     epm_test_qos_commit_lanes  qos_commit_lanes;
     epm_test_load_hint_tracker load_hint_tracker;
     epm_test_token_drop        token_drop;
+    epm_test_commit_depth_cut  commit_depth_cut;
+    epm_test_commit_same_cycle commit_same_cycle;
     case (name)
       "qos_tokens_lanes": begin
         qos_tokens_lanes = new(env);
@@ -994,6 +1442,14 @@ package epm_tests_qos_pkg;
       "token_drop": begin
         token_drop = new(env);
         return token_drop;
+      end
+      "commit_depth_cut": begin
+        commit_depth_cut = new(env);
+        return commit_depth_cut;
+      end
+      "commit_same_cycle": begin
+        commit_same_cycle = new(env);
+        return commit_same_cycle;
       end
       default: return null;
     endcase

@@ -44,3 +44,21 @@ switched_extent_clear_ARGS  := +test=extent_clear +verilator+seed+4108 $(TOP_RUN
 TOP_TESTS += direct_qos_token_drop
 direct_qos_token_drop_BUILD := direct
 direct_qos_token_drop_ARGS  := +test=token_drop +verilator+seed+4109 $(TOP_RUN)
+
+# ---- COMMIT that lowers DEPTH beside a crossing read ----
+TOP_TESTS += direct_qos_commit_depth_cut
+direct_qos_commit_depth_cut_BUILD := direct
+direct_qos_commit_depth_cut_ARGS  := +test=commit_depth_cut +verilator+seed+4110 $(TOP_RUN)
+
+TOP_TESTS += switched_qos_commit_depth_cut
+switched_qos_commit_depth_cut_BUILD := switched
+switched_qos_commit_depth_cut_ARGS  := +test=commit_depth_cut +verilator+seed+4111 $(TOP_RUN)
+
+# ---- Bucket settings released by one COMMIT, each phase of the host clock ----
+TOP_TESTS += direct_qos_commit_same_cycle
+direct_qos_commit_same_cycle_BUILD := direct
+direct_qos_commit_same_cycle_ARGS  := +test=commit_same_cycle +verilator+seed+4112 $(TOP_RUN)
+
+TOP_TESTS += switched_qos_commit_same_cycle
+switched_qos_commit_same_cycle_BUILD := switched
+switched_qos_commit_same_cycle_ARGS  := +test=commit_same_cycle +verilator+seed+4113 $(TOP_RUN)
