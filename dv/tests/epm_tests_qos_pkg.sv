@@ -1136,10 +1136,11 @@ package epm_tests_qos_pkg;
 
   // Each round fills the capped host's bucket, writes RATE 0 and DEPTH 0 to
   // the shadow and sends one read whose pool-write cycle lies at c + offset
-  // from the access phase c of the COMMIT that applies them. From c + 1 on
-  // the read must find the host out of profile and wait until a later COMMIT
-  // refills the bucket. Before that the empty bypass may take it under either
-  // setting, so only its single correct answer is checked.
+  // from the access phase c of the COMMIT that applies them. From c + 2 on
+  // the read is admitted under the new settings, so it must find the host
+  // out of profile and wait until a later COMMIT refills the bucket. Before
+  // that the empty bypass may take it under the old settings, so only its
+  // single correct answer is checked.
   class epm_test_commit_depth_cut extends epm_commit_timing_test;
     localparam int FILL_CYCLES  = 100;
     localparam int WATCH_CYCLES = 200;
@@ -1229,7 +1230,7 @@ package epm_tests_qos_pkg;
                               early ? $sformatf("answered %0d cycles after the pool write",
                                                 cycles_between(pool, req.answered)) :
                                       $sformatf("held for %0d cycles", WATCH_CYCLES)));
-      if (offset >= 1 && early) begin
+      if (offset >= 2 && early) begin
         epm_log::error($sformatf("%s: answered %0d cycles after the pool write, while host %0d was capped with RATE 0 and DEPTH 0",
                                  what, cycles_between(pool, req.answered), CAPPED));
       end
