@@ -595,7 +595,45 @@ last run of ``make test`` its lowest level at a grant was 694 tokens, so a
 give-back of up to two lines would pass unseen, while the 16 reads dropped by
 the recheck would not.
 
-6. Edge cases
+6. Settings applied by COMMIT
+=============================
+
+Three top-level tests place requests and a ``COMMIT`` against each other in
+core cycles. They take the access phase ``c`` from the APB signals and each
+request's pool-write cycle from the request figure of section 10, and refuse to
+place a request within 2 ps of a host edge. They run in both builds.
+
+``*_qos_commit_depth_cut`` gives a capped host a full bucket, then lowers its
+``RATE`` and ``DEPTH`` to 0 with one ``COMMIT`` while a bandwidth-class read of
+the host is written into the idle pool in one of the cycles ``c - 1`` to
+``c + 3``, three rounds each. A read written from ``c + 2`` on must not be
+answered within 200 cycles, and a later ``COMMIT`` that refills the bucket must
+release it. Every read must get exactly one correct response. In the last run
+the reads of ``c - 1`` to ``c + 1`` were answered at once and those of ``c + 2``
+and ``c + 3`` were held, in both builds.
+
+``*_qos_commit_same_cycle`` holds a capped write with no tokens in the pool and
+releases it with one ``COMMIT`` that clears ``CAP_MODE``, raises ``RATE`` from 0
+to 256 or raises ``DEPTH`` from 0 to 64. At each of six phases of the ``COMMIT``
+against the host clock, the credit must reach the host in the same host cycle for
+all three, and in the host cycle that a grant in ``c + 2`` gives by section 10.
+
+``direct_commit_sparse_opal`` and ``switched_commit_sparse_jasper``
+(``+test=commit_sparse``) run sparse traffic of two to four hosts, so requests
+often find the controller empty, with 736 and 757 ``COMMIT`` writes that
+raise and lower ``DEPTH`` and ``RATE`` (0 and 1 line included), set and clear
+``CAP_MODE`` and change ``READ_LIMIT``. Half of them are timed so that a planned
+bandwidth-class request of the host whose ``DEPTH`` they lower reaches the pool
+one to three cycles after the access phase. Besides the scoreboard, the test
+checks that a bandwidth-class request written into the pool while its host is
+capped with ``DEPTH`` 0, or a read while ``READ_LIMIT`` is 0, is not answered
+before a later ``COMMIT`` lifts that setting, and that the final drain ends. The
+RTL assertions of the token bucket check every spend against the profile of the
+cycle of its grant. The unit test ``qos`` and ``qos_switched`` repeat the
+depth-cut and release cases at the ports of the QoS unit, with the release
+checked at the cycle of stage B.
+
+7. Edge cases
 =============
 
 The tests of ``dv/tests/edge.mk`` reach corners that the other top-level tests
