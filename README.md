@@ -98,7 +98,7 @@ level. Unit tests exist for every unit.
 | Switched ingress pool | One free list of 64 slots shared by both lanes. Tested at the top level (`switched_pool_lane0`, `switched_pool_lane1`, `switched_pool_spread`) |
 | Address decode | Eight ranges per host, 512 extents, 256-byte interleave, the bank group directly above the subchannel bits with an XOR hash on row bits, two stages, with the range match in stage 1 and the extent entry and clear-map bits read in stage 2 from registered stage-1 fields. Tested at the top level, and the testbench takes every DRAM field from the specification's map function |
 | Extents | Add, Release with epoch drain, Reassign, dirty bit, four clear slots, a background clear that walks one region at a time in ascending order, four demand walks, zero fill, parked writes to uncleared regions with a specified longest wait, an update port that forwards table writes to every registered reader, and a stale mark for a request read in the cycle of an epoch flip, and the zero writes of a clear stopped by a Release or Reassign ranked at 2 until admitted. Tested at the top level (`direct_extent*`, `switched_extent_clear`, `switched_extent_traffic_jade`, `*_corner_release_reads`, `*_release_stalled`, `direct_corner_release_held`, `*_corner_clear_slots`, `direct_extent_restart`, `direct_held_write_*`, `direct_clear_demand_starved`, `*_sched_park_wait*`). Same-cycle races are tested in the unit tests `decode_clear_race` and `decode_release_race` |
-| Ingress QoS | Pools, per-host queues per class, token buckets, cap mode, latency class first, admission stage A over registered request vectors with every eligibility term computed a cycle ahead, a pool-read stage and stage B of their own, the empty bypass, reservations, background clear on idle capacity plus a minimum rate, load hints. Tested at the top level (`direct_qos_tokens`, `switched_qos_tokens`, `direct_qos_token_drop` (the token level against a reference bucket across a port reset and a Release), `direct_qos_commit`, `switched_qos_commit`, `*_shadow_commit`, `direct_clear_*`, `*_load_hint`, `*_load_hint_tracker`), and every response's load hint is checked against bounds taken from the ports and the specification's crossing figures |
+| Ingress QoS | Pools, per-host queues per class, token buckets, cap mode, latency class first, admission stage A over registered request vectors with every eligibility term computed a cycle ahead, a pool-read stage and stage B of their own, the empty bypass, reservations, background clear on idle capacity plus a minimum rate, load hints. Tested at the top level (`direct_qos_tokens`, `switched_qos_tokens`, `direct_qos_token_drop` (the token level against a reference bucket across a port reset and a Release), `direct_qos_commit`, `switched_qos_commit`, `*_qos_commit_depth_cut` and `*_qos_commit_same_cycle` (token settings against the cycle of the `COMMIT`), `*_commit_sparse_*` (random commits beside idle arrivals), `*_shadow_commit`, `direct_clear_*`, `*_load_hint`, `*_load_hint_tracker`), and every response's load hint is checked against bounds taken from the ports and the specification's crossing figures |
 | Tracker | 256 entries, a request register between admission stage B and allocation, write-after-write, read-after-write forwarding, write-after-read vector, stage-B recheck of owner and stale mark through registered table reads, a read return looked up a cycle ahead from the data path's early entry index, one response per entry, port generations. Tested at the top level through every test's scoreboard (`direct_same_line`, `direct_random_*`, `direct_model_t1` to `t7`), and in the unit tests `tracker` and `datapath_late_line` |
 | Scheduler and timing | Two-cycle selection against a pick table folded one cycle ahead, registered policy inputs and a command register ahead of the PHY slot packing, every listed DDR5 timing, one bus direction per subchannel (read mode and write mode, hazard-held writes out of the watermark count, batches for urgent requests of the other direction), age caps, a learned page timeout with a timer PRE. Tested at the top level (`*_sched_aged_read`, `*_sched_aged_write`, `*_rank_turnaround`, `*_sched_hazard_writes`, `*_sched_lat_release`, `*_sched_release_write_mode`, `*_sched_reassign_write_mode`, `direct_sched_move_same_line`, `direct_corner_sched_age*`, `direct_corner_sched_drain`, `direct_corner_page_close`, `direct_page_*`, `direct_corner_history_*`), in the unit tests `sched`, `sched_rank_turnaround`, `sched_latency_hot`, `sched_aged_turnaround`, `sched_direction_hazard`, `sched_direction_lat_stream`, `sched_write_rate`, `sched_queue_aged` and `sched_issue_bound` (the issue bound of section 12.4 as assertions), and the bound on each mode is proved in `make formal` (`sched_dir`) |
 | Refresh | All-bank and same-bank modes, postponement, urgency, temperature rate, steering away from banks with a waiting latency-class read, firmware command queue, and a least `T_REFI` for the owed limit given in the specification. Tested at the top level (`direct_corner_refresh_*`, `direct_corner_fwq_traffic`, `direct_fwq_queue`) |
