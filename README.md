@@ -166,8 +166,8 @@ this tree.
 | decode (direct) | 45,880 | 4,233 | +193 ps | `o_req[23]`, register to port |
 | decode (switched) | 59,760 | 5,439 | +193 ps | `o_err_report[42]`, register to port |
 | extent_mgr (direct), by module | 159,920 | 20,846 | +149 ps | a clear slot state register to `o_clear_active[1]` |
-| qos (direct) | 130,093 (48 macros) | 19,878 | +22 ps | `i_trk_retire[14]` to the budget unit's retire count. Register to register +27 ps, the request stage's rank to its next request |
-| qos (switched), by module | 369,083 (16 macros) | 42,018 | -1,045 ps | the request stage's rank through the arbiter and budget unit to its next request, register to register |
+| qos (direct) | 129,885 (48 macros) | 19,853 | -24 ps | the request stage's ask through the arbiter back to its next ask, register to register, 30 cells. Inputs +138 ps |
+| qos (switched), by module | 369,338 (16 macros) | 41,899 | -1,018 ps | the request stage's rank through the arbiter and budget unit to its next request, register to register. Inputs -100 ps, `i_req_valid[0]` to the request stage's ask |
 | tracker (direct), by module | 222,231 | 25,493 | -796 ps | `i_col_issue[20]` to `o_sched_alloc[110]` through the unit. Also `i_col_issue[7]` to a partition's write pins -249 ps, a partition's read valid to `o_sched_alloc[33]` -99 ps |
 | tracker (switched), by module | 212,710 | 24,447 | -814 ps | `i_col_issue[24]` to `o_sched_alloc[147]` through the unit. Also `i_col_issue` to a partition's write pins -250 ps, `i_dp_line_valid` to `o_dp_line_ready` -201 ps, `i_adm_valid` to `o_wb_write` -147 ps |
 | sched (direct) | 144,030 | 16,060 | -195 ps | `i_alloc[24]` to the read queue's ACT-ready register; `o_ref_done` -13 ps |
@@ -324,8 +324,9 @@ weakness found while building the block. A release needs every one of them close
   so the limit is either the 16 zero writes it lets wait for their admission report
   or the QoS rule of fewer than 8 writes of a subchannel on idle capacity. Which one
   was not measured.
-- Timing at 600 MHz is not closed before layout in five units under port budgets
-  that sum to one core period (`make synth`, table above).
+- Timing at 600 MHz is not closed before layout in four units, seven designs of the
+  table above (both builds of the tracker, host port and QoS unit, and the
+  scheduler), under port budgets that sum to one core period (`make synth`).
   - The tracker misses by 796 ps direct and 814 ps switched on the chain from the
     scheduler's column issue through the tracker to the scheduler's allocation
     input. In the direct build it takes about 946, 463 and 955 ps in the three units
@@ -343,10 +344,16 @@ weakness found while building the block. A release needs every one of them close
     the same cycle, and the arrivals are set per module for both builds, so that
     path gets a budget of -35% of the period. Both host ports miss hold by 2 ps
     before layout at the register-file macro pins, with no hold repair.
-  - The switched QoS misses by 1,045 ps inside the unit, on the single-cycle loop
+  - The switched QoS misses by 1,018 ps inside the unit, on the single-cycle loop
     from the request stage's rank through the arbiter of 16 hosts and the budget
-    unit to the next request. The direct QoS, with four hosts, meets timing at
-    +22 ps. Closing it needs the arbitration split over two cycles.
+    unit to the next request. The direct QoS, with four hosts, misses by 24 ps on
+    the same kind of loop, from the request stage's ask through the arbiter to its
+    next ask, 30 cells deep. A synthesis of an earlier state of the repaired token
+    bucket gave +27 ps on that loop, and the tree before the repair gave +62 ps as
+    its worst path overall, so the loop has no margin left. The switched unit's
+    inputs miss by 100 ps (`i_req_valid[0]` to the request stage's ask), where the
+    tree before the repair missed by 79 ps (`i_clear_done` to the hold unit's
+    demand register). Closing these needs the arbitration split over two cycles.
   - The scheduler misses by 195 ps from its allocation input to the read queue's
     ACT-ready register, and by 13 ps and 7 ps to `o_ref_done` and `o_fw_done`.
   - The switched host port also misses by 224 ps on its response credit loop,
