@@ -184,20 +184,18 @@ Hold is not repaired before layout, so the 2 ps hold misses at register-file mac
 pins are left to the layout's repair.
 
 Other results of the last run of `.ci/run` are below. It ran in a fresh clone with
-an empty HOME on commit 442a482, confined with `taskset` to two cores while builds, a
-layout and syntheses ran on the other six, and passed in 4,324 s (72 minutes, 8,334
-CPU-s). The commits after it change the README alone. Every test log of that run
-that an earlier eight-core run on commit 18d9ee3 also has prints the same lines,
-apart from times and the source line of `$finish`.
+an empty HOME on commit 4f67498, on all eight cores while a layout used four of them
+and two QoS syntheses and two test builds ran beside it, and passed in 3,619 s (60
+minutes, 20,740 CPU-s). The commits after it change the README and documents alone.
 
 | Check | Result |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang clean on both builds, waivers in `rtl/lint/waivers.vlt`. 96 s |
-| `make test` | 230 tests: 223 passed, 7 known failures (`sched_latency`, `sched_latency_hot`, `direct_bandwidth`, `direct_lat_load_all_bank`, `switched_lat_load_all_bank`, `direct_lat_hot_garnet`, `direct_clear_idle`), none failed. 3,406 s and 5,903 CPU-s |
-| `make elab` | No latch, loop, undriven or multiply driven net in either build. 282 s beside the tests |
-| `make coverage` | Verilator line and branch points of `rtl/`, from the data of every passing run of `make test`: lines 766 of 768 (99.7%), branches 1,193 of 1,202 (99.3%), no exclusions. Cover points: 50 of 50 hit. 9 s |
-| `make formal` | Eight proofs pass, and a time-out or undecided proof fails the target. Unbounded: `age_matrix` (4 entries), `sched_dir` and `refresh` in all-bank mode. Bounded: `refresh` in same-bank mode at depth 50, `tracker` (one partition at full size, two lines) at depth 13 with a cover task, `tracker_fill` (one partition at 4 entries) at depth 16 with a cover task, `sched_queue` at depth 12, `cdc_fifo` in both directions at depth 80 with a cover task (no flush that drops stored words is reached, see the known issues), and `extent_mgr` at depth 13. 829 s and 608 CPU-s beside the tests, of which `cdc_fifo` took 480 s and 354 CPU-s |
-| `make mutants` | 33 rows, 30 live (M05, M16 and M30 lost their lines in rewrites). 25 killed, 3 proved equivalent (M18, M22, M25), M19 and M21 survived and are waived, none else survived. 811 s, 24.3 CPU-minutes |
+| `make lint` | Verilator `-Wall` and slang clean on both builds, waivers in `rtl/lint/waivers.vlt`. 87 s |
+| `make test` | 236 tests: 229 passed, 7 known failures (`sched_latency`, `sched_latency_hot`, `direct_bandwidth`, `direct_lat_load_all_bank`, `switched_lat_load_all_bank`, `direct_lat_hot_garnet`, `direct_clear_idle`), none failed. 2,789 s and 15,102 CPU-s |
+| `make elab` | No latch, loop, undriven or multiply driven net in either build. 188 s |
+| `make coverage` | Verilator line and branch points of `rtl/`, from the data of every passing run of `make test`: lines 764 of 767 (99.6%), branches 1,192 of 1,200 (99.3%), no exclusions. Cover points: 50 of 50 hit. 16 s |
+| `make formal` | Eight proofs pass, and a time-out or undecided proof fails the target. Unbounded: `age_matrix` (4 entries), `sched_dir` and `refresh` in all-bank mode. Bounded: `refresh` in same-bank mode at depth 50, `tracker` (one partition at full size, two lines) at depth 13 with a cover task, `tracker_fill` (one partition at 4 entries) at depth 16 with a cover task, `sched_queue` at depth 12, `cdc_fifo` in both directions at depth 80 with a cover task (no flush that drops stored words is reached, see the known issues), and `extent_mgr` at depth 13. 943 s and 1,562 CPU-s, of which `cdc_fifo` took 829 s and 1,024 CPU-s |
+| `make mutants` | 33 rows, 30 live (M05, M16 and M30 lost their lines in rewrites). 25 killed, 3 proved equivalent (M18, M22, M25), M19 and M21 survived and are waived, none else survived. 717 s, 58.8 CPU-minutes |
 | `make model` | All five checks pass (`make model`, run outside CI on this tree's decoder RTL), with the extent model holding the stage B registered reads and the clear engine's demand register |
 
 ## Place and route
@@ -401,10 +399,12 @@ weakness found while building the block. A release needs every one of them close
   other units are over 40,000 cells without reduced sizes for layout, or miss
   timing, so the block does not pass `make pnr` as a whole.
 - `.ci/run` misses its aims of ten minutes and of half an hour on eight cores. On
-  two cores it passed in 4,324 s (72 minutes, `.ci/run` on 442a482, table above), and
-  in 4,713 s on commit 8a68763, both confined with `taskset` while other work ran on
-  the other six cores. On all eight cores it passed in 2,660 s (44 minutes, 12,785
-  CPU-s, on 18d9ee3). On two cores `make test` took 3,406 s, of which the 38 test
+  two cores it passed in 4,324 s (72 minutes, 8,334 CPU-s, on 442a482), and in
+  4,713 s on commit 8a68763, both confined with `taskset` while other work ran on the
+  other six cores. On all eight cores it passed in 2,660 s (44 minutes, 12,785 CPU-s,
+  on 18d9ee3), and in 3,619 s (60 minutes) on 4f67498 while a layout held four of
+  the cores (table above). The six tests added since 442a482 take about 480 CPU-s
+  of runs and no new build, and no two-core run was made with them. On two cores `make test` took 3,406 s, of which the 38 test
   builds took 2,170 CPU-s (the direct and switched top-level builds 667 and 598) and
   the runs 3,726 CPU-s, and `make mutants` took 811 s after it. The longest runs
   are `decode_clear_full` (the only full-size clear, 175 CPU-s), `direct_stress_flint`
