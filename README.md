@@ -403,8 +403,8 @@ weakness found while building the block. A release needs every one of them close
   4,713 s on commit 8a68763, both confined with `taskset` while other work ran on the
   other six cores. On all eight cores it passed in 2,660 s (44 minutes, 12,785 CPU-s,
   on 18d9ee3), and in 3,619 s (60 minutes) on 4f67498 while a layout held four of
-  the cores (table above). The six tests added since 442a482 take about 480 CPU-s
-  of runs and no new build, and no two-core run was made with them. On two cores `make test` took 3,406 s, of which the 38 test
+  the cores (table above). The six tests added since 442a482 took 292 CPU-s of runs
+  in that run and need no new build, and no two-core run was made with them. On two cores `make test` took 3,406 s, of which the 38 test
   builds took 2,170 CPU-s (the direct and switched top-level builds 667 and 598) and
   the runs 3,726 CPU-s, and `make mutants` took 811 s after it. The longest runs
   are `decode_clear_full` (the only full-size clear, 175 CPU-s), `direct_stress_flint`
