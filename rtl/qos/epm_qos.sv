@@ -293,12 +293,10 @@ module epm_qos
 
   // ---- Token buckets ----
   logic [NHOSTS-1:0] in_profile;
-  logic [NHOSTS-1:0] in_profile_nxt;
   logic [NHOSTS-1:0] profile_one;
   logic [NHOSTS-1:0] profile_two;
   logic [NHOSTS-1:0] grant_spend;
   logic [NHOSTS-1:0] bypass_spend_host;
-  logic [NHOSTS-1:0] consume;
 
   for (genvar host = 0; host < NHOSTS; host++) begin : g_bucket
     epm_qos_bucket u_bucket (
@@ -312,8 +310,6 @@ module epm_qos
         .o_next_one  (profile_one[host]),
         .o_next_two  (profile_two[host])
     );
-
-    assign in_profile_nxt[host] = consume[host] ? profile_two[host] : profile_one[host];
   end
 
   // ---- Tracker room and outstanding reads ----
@@ -467,7 +463,6 @@ module epm_qos
 
   // ---- Request vectors ----
   logic         [REQUESTERS-1:0]                  granted;
-  logic         [REQUESTERS-1:0]                  taken;
   logic         [REQUESTERS-1:0]                  req_valid;
   logic         [REQUESTERS-1:0][SUBCHANNELS-1:0] req_ask;
   logic         [REQUESTERS-1:0][     LEVELS-1:0] req_rank;
@@ -499,7 +494,8 @@ module epm_qos
   ) u_request (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_granted        (taken),
+      .i_granted        (granted),
+      .i_bypass_pop     (bypass_pop),
       .i_keep_valid     (keep_valid),
       .i_keep_slot      (keep_slot),
       .i_keep_sc        (keep_sc),
@@ -525,8 +521,11 @@ module epm_qos
       .i_clear_idle_ok  (clear_idle_ok_nxt),
       .i_below_one      (below_one_nxt),
       .i_below_two      (below_two_nxt),
-      .i_in_profile     (in_profile_nxt),
       .i_cap_mode       (cap_mode_nxt),
+      .i_in_profile     (in_profile),
+      .i_spend_late     (bypass_spend_host),
+      .i_profile_one    (profile_one),
+      .i_profile_two    (profile_two),
       .i_clr_valid      (i_clr_valid),
       .i_clr_req        (i_clr_req),
       .i_clr_demand     (i_clr_demand),
@@ -611,9 +610,6 @@ module epm_qos
     end
   end
 
-  // A bypassed read leaves its queue in the cycle after its arrival, in which
-  // stage A grants nothing
-  assign taken      = {granted[REQUESTERS-1:QUEUES], granted[QUEUES-1:0] | bypass_pop};
   assign park_grant = granted[QUEUES-1:0] & park_ready;
   assign pop        = (granted[QUEUES-1:0] & ~park_ready) | park_take;
 
@@ -794,7 +790,6 @@ module epm_qos
         bypass_spend_host[bypass_stage_host] = 1'b1;
       end
     end
-    consume = grant_spend | bypass_spend_host;
 
     // A bypassed read is in stage B one cycle after it arrived, and counted
     // there with the busy entries

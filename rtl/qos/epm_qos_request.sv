@@ -18,6 +18,7 @@ module epm_qos_request
 
     // This cycle's grants, and the queue a bypassed read leaves
     input logic [REQUESTERS-1:0] i_granted,
+    input logic [    QUEUES-1:0] i_bypass_pop,
 
     // Empty bypass in this cycle
     input logic i_bypass,
@@ -52,8 +53,13 @@ module epm_qos_request
     input logic [SUBCHANNELS-1:0] i_clear_idle_ok,
     input logic [     NHOSTS-1:0] i_below_one,
     input logic [     NHOSTS-1:0] i_below_two,
-    input logic [     NHOSTS-1:0] i_in_profile,
     input logic [     NHOSTS-1:0] i_cap_mode,
+
+    // Token profile, this cycle and the next for one spend or none
+    input logic [NHOSTS-1:0] i_in_profile,
+    input logic [NHOSTS-1:0] i_spend_late,
+    input logic [NHOSTS-1:0] i_profile_one,
+    input logic [NHOSTS-1:0] i_profile_two,
 
     // Background sources
     input  logic                i_clr_valid,
@@ -107,6 +113,28 @@ module epm_qos_request
   localparam int RATE_ACC_W = 18;
   localparam logic [RATE_ACC_W-1:0] RATE_GRANT = RATE_ACC_W'(1024);
   localparam logic [RATE_ACC_W-1:0] RATE_CAP = RATE_ACC_W'(2048);
+
+  // ---- Queues taken this cycle ----
+  // A bypassed read leaves its queue in a cycle in which the queue is not
+  // granted, and the queue then presents as if granted.
+  logic [REQUESTERS-1:0] taken;
+
+  assign taken = {i_granted[REQUESTERS-1:QUEUES], i_granted[QUEUES-1:0] | i_bypass_pop};
+
+  // ---- Token profile of the next cycle ----
+  // A grant of the bandwidth queue spends while in profile, and a bypassed
+  // read of the cycle before spends late. Both outcomes of the grant are
+  // formed first, because the grant comes last.
+  logic [NHOSTS-1:0] profile_idle;
+  logic [NHOSTS-1:0] profile_spent;
+  logic [NHOSTS-1:0] profile_nxt;
+
+  for (genvar host = 0; host < NHOSTS; host++) begin : g_profile
+    assign profile_idle[host] = i_spend_late[host] ? i_profile_two[host] : i_profile_one[host];
+    assign profile_spent[host] = (i_in_profile[host] || i_spend_late[host]) ?
+        i_profile_two[host] : i_profile_one[host];
+    assign profile_nxt[host] = i_granted[2*host] ? profile_spent[host] : profile_idle[host];
+  end
 
   // ---- Presented requests of the next cycle ----
   // Each queue presents its park or its head. Both are formed for a grant and
@@ -175,10 +203,10 @@ module epm_qos_request
   logic [    QUEUES-1:0]              sel_write;
 
   for (genvar q = 0; q < QUEUES; q++) begin : g_select
-    assign sel_valid[q]      = pres_valid[q][i_granted[q]];
-    assign sel_write[q]      = pres_write[q][i_granted[q]];
-    assign sc_nxt[q]         = pres_sc[q][i_granted[q]];
-    assign slot_nxt[q]       = pres_slot[q][i_granted[q]];
+    assign sel_valid[q]      = pres_valid[q][taken[q]];
+    assign sel_write[q]      = pres_write[q][taken[q]];
+    assign sc_nxt[q]         = pres_sc[q][taken[q]];
+    assign slot_nxt[q]       = pres_slot[q][taken[q]];
     assign write_nxt[q]      = sel_write[q];
     assign pool_write_nxt[q] = sel_write[q];
 
@@ -211,9 +239,80 @@ module epm_qos_request
       end
     end
 
-    assign tokens_ok    = LAT || i_in_profile[HOST] || !i_cap_mode[HOST];
+    assign tokens_ok    = LAT || profile_nxt[HOST] || !i_cap_mode[HOST];
     assign valid_nxt[q] = sel_valid[q] && room && limit_ok && tokens_ok;
-    assign level_nxt[q] = LAT ? LEVEL_LAT : i_in_profile[HOST] ? LEVEL_IN : LEVEL_OUT;
+    assign level_nxt[q] = LAT ? LEVEL_LAT : profile_nxt[HOST] ? LEVEL_IN : LEVEL_OUT;
+  end
+
+  // ---- Queue asks of the next cycle ----
+  // The one-hot ask of a queue is formed for each outcome of its own grant
+  // and its sibling's before the grants are known, and the grants select.
+  // Room and read limit come from the grants too and are applied last, per
+  // subchannel, so no late subchannel index remains. Option 1 is granted.
+  logic [REQUESTERS-1:0][SUBCHANNELS-1:0] ask_nxt;
+
+  for (genvar q = 0; q < QUEUES; q++) begin : g_ask
+    localparam int HOST = q / 2;
+    localparam bit LAT = (q % 2) == 1;
+
+    logic [            1:0]                                   option_valid;
+    logic [            1:0]                                   option_write;
+    logic [            1:0][       SC_W-1:0]                  option_sc;
+    logic [            1:0]                                   sibling_read;
+    logic [            1:0][SUBCHANNELS-1:0]                  option_write_ask;
+    logic [            1:0][            1:0][SUBCHANNELS-1:0] option_one_ask;
+    logic [            1:0][            1:0][SUBCHANNELS-1:0] option_two_ask;
+    logic [SUBCHANNELS-1:0]                                   write_ask;
+    logic [SUBCHANNELS-1:0]                                   one_ask;
+    logic [SUBCHANNELS-1:0]                                   two_ask;
+    logic [SUBCHANNELS-1:0]                                   write_room;
+    logic [SUBCHANNELS-1:0]                                   read_room;
+
+    always_comb begin
+      for (int option = 0; option < 2; option++) begin
+        logic own_taken;
+        logic sibling_taken;
+        logic tokens;
+
+        own_taken = (option == 1) || i_bypass_pop[q];
+        sibling_taken = (option == 1) || i_bypass_pop[q^1];
+        tokens = LAT || !i_cap_mode[HOST] ||
+            ((option == 1) ? profile_spent[HOST] : profile_idle[HOST]);
+
+        option_valid[option] = pres_valid[q][own_taken] && tokens && !i_bypass;
+        option_write[option] = pres_write[q][own_taken];
+        option_sc[option] = pres_sc[q][own_taken];
+        sibling_read[option] = pres_valid[q^1][sibling_taken] && !pres_write[q^1][sibling_taken];
+      end
+
+      for (int option = 0; option < 2; option++) begin
+        for (int sc = 0; sc < SUBCHANNELS; sc++) begin
+          logic here;
+
+          here = option_valid[option] && (int'(option_sc[option]) == sc);
+          option_write_ask[option][sc] = here && option_write[option];
+          for (int sibling = 0; sibling < 2; sibling++) begin
+            option_one_ask[option][sibling][sc] = here && !option_write[option] &&
+                (LAT || !sibling_read[sibling]);
+            option_two_ask[option][sibling][sc] = here && !option_write[option] &&
+                !LAT && sibling_read[sibling];
+          end
+        end
+      end
+    end
+
+    assign write_ask = option_write_ask[i_granted[q]];
+    assign one_ask = option_one_ask[i_granted[q]][i_granted[q^1]];
+    assign two_ask = option_two_ask[i_granted[q]][i_granted[q^1]];
+
+    assign write_room = LAT ? i_write_ok_lat : i_write_ok_bw;
+    assign read_room = LAT ? i_read_ok_lat : i_read_ok_bw;
+
+    for (genvar sc = 0; sc < SUBCHANNELS; sc++) begin : g_sc
+      assign ask_nxt[q][sc] = (write_ask[sc] && write_room[sc]) ||
+          (read_room[sc] && ((one_ask[sc] && i_below_one[HOST]) ||
+                             (two_ask[sc] && i_below_two[HOST])));
+    end
   end
 
   // ---- Background queues ----
@@ -251,7 +350,7 @@ module epm_qos_request
       .i_push      (clear_push),
       .i_data      ({i_clr_demand, i_clr_req}),
       .o_full      (clear_full),
-      .i_pop       (i_granted[CLEAR_REQ]),
+      .i_pop       (taken[CLEAR_REQ]),
       .o_empty     (o_clear_empty),
       .o_data      (clear_head),
       .o_keep_valid(clear_keep_valid),
@@ -288,7 +387,7 @@ module epm_qos_request
   logic [2:0] demands_nxt;
 
   assign demands_keep = clear_demands_r + 3'(clear_push && i_clr_demand);
-  assign demands_nxt  = demands_keep - 3'(i_granted[CLEAR_REQ] && clear_head_demand);
+  assign demands_nxt  = demands_keep - 3'(taken[CLEAR_REQ] && clear_head_demand);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -308,7 +407,7 @@ module epm_qos_request
 
   assign min_rate     = {i_scrub_min_rate, i_clear_min_rate};
   assign rate_waiting = {!o_scrub_empty, !o_clear_empty};
-  assign rate_granted = {i_granted[SCRUB_REQ], i_granted[CLEAR_REQ]};
+  assign rate_granted = {taken[SCRUB_REQ], taken[CLEAR_REQ]};
 
   for (genvar source = 0; source < 2; source++) begin : g_rate
     logic [  RATE_ACC_W:0] gained;
@@ -349,11 +448,11 @@ module epm_qos_request
   logic         unused_clear_demand;
   epm_line_t    unused_scrub_data;
 
-  assign {unused_clear_demand, clear_nxt_req} = i_granted[CLEAR_REQ] ? clear_next : clear_keep;
-  assign clear_nxt_valid = i_granted[CLEAR_REQ] ? clear_next_valid : clear_keep_valid;
+  assign {unused_clear_demand, clear_nxt_req} = taken[CLEAR_REQ] ? clear_next : clear_keep;
+  assign clear_nxt_valid = taken[CLEAR_REQ] ? clear_next_valid : clear_keep_valid;
   assign {scrub_nxt_req, unused_scrub_data} = i_scrub_pop ? scrub_next : scrub_keep;
   assign scrub_nxt_valid = i_scrub_pop ? scrub_next_valid : scrub_keep_valid;
-  assign scrub_busy_nxt = i_granted[SCRUB_REQ] || i_scrub_fetch;
+  assign scrub_busy_nxt = taken[SCRUB_REQ] || i_scrub_fetch;
   assign clear_lifted = (demands_nxt != '0) || i_clr_demand_busy;
 
   always_comb begin
@@ -389,6 +488,12 @@ module epm_qos_request
 
   assign valid_kept = i_bypass ? '0 : valid_nxt;
 
+  for (genvar r = QUEUES; r < REQUESTERS; r++) begin : g_background_ask
+    for (genvar sc = 0; sc < SUBCHANNELS; sc++) begin : g_sc
+      assign ask_nxt[r][sc] = valid_kept[r] && (int'(sc_nxt[r]) == sc);
+    end
+  end
+
   // The subchannel and rank are also kept one-hot, with the valid bit folded
   // into the subchannel, so the arbiter starts from plain AND terms.
   logic [REQUESTERS-1:0][SUBCHANNELS-1:0] ask_r;
@@ -401,10 +506,8 @@ module epm_qos_request
         rank_r[r] <= LEVELS'(1);
       end
     end else begin
+      ask_r <= ask_nxt;
       for (int r = 0; r < REQUESTERS; r++) begin
-        for (int sc = 0; sc < SUBCHANNELS; sc++) begin
-          ask_r[r][sc] <= valid_kept[r] && (int'(sc_nxt[r]) == sc);
-        end
         for (int level = 0; level < LEVELS; level++) begin
           rank_r[r][level] <= (int'(level_nxt[r]) == level);
         end
@@ -466,6 +569,22 @@ module epm_qos_request
 
   // ---- Assertions ----
 `ifndef SYNTHESIS
+  // The selected outcomes must equal the vectors formed after the grants
+  for (genvar host = 0; host < NHOSTS; host++) begin : g_profile_checks
+    a_profile_select :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      profile_nxt[host] == (((i_granted[2*host] && i_in_profile[host]) || i_spend_late[host]) ?
+        i_profile_two[host] : i_profile_one[host]))
+    else $error("epm_qos_request: selected profile of host %0d differs", host);
+  end
+
+  for (genvar r = 0; r < REQUESTERS; r++) begin : g_ask_checks
+    a_ask_select :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ask_nxt[r] == (valid_kept[r] ? (SUBCHANNELS)'(1) << sc_nxt[r] : '0))
+    else $error("epm_qos_request: selected ask of requester %0d differs", r);
+  end
+
   a_clear_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_granted[CLEAR_REQ] |-> valid_r[CLEAR_REQ])
   else $error("epm_qos_request: clear granted without a request");
