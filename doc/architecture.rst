@@ -110,6 +110,12 @@ room of its subchannel, the host's outstanding reads, its token profile and the
 background ranks. Each term is worked out for every outcome of the current
 cycle's grant, and the grant only selects one. The pool, the parks and the
 background queues each give their head of the next cycle for a pop and for none.
+The one-hot subchannel vector of a host queue is formed for each outcome of its
+own grant and of its sibling queue's grant, because a latency-class read of the
+sibling makes a bandwidth-class read need room for two under the read limit. The
+tracker room and read-limit flags of the next cycle are applied last, one
+subchannel at a time, so no subchannel index is decoded after the grant. A queue
+that a bypassed read leaves presents its next head as if granted.
 The room of a subchannel in the next cycle is taken as this cycle's free count
 less every grant on its way to stage B, this cycle's grant included. The free
 counts fall only by admissions, so no grant is made on a taken entry, and an
@@ -119,7 +125,10 @@ The look-ahead registers and the token buckets take the host QoS settings from
 the register block's outputs, because they form the values of the next cycle, so a
 commit changes every setting of admission in the same cycle. A bucket forms its next
 level from the new ``RATE`` and ``DEPTH`` in the cycle in which they arrive, which
-makes the cut of a lowered ``DEPTH`` part of that cycle's update. After the
+makes the cut of a lowered ``DEPTH`` part of that cycle's update. It gives the
+profile of the next cycle for one spend and for none. The request stage takes
+the one or the other for each outcome of the bandwidth queue's grant, before
+the grant is known, and a late spend of a bypassed read counts in both. After the
 grant the pool read, the credit return and stage B each take a register stage of
 their own. A grant whose port is flushed in the grant cycle or the cycle after is
 dropped in the pool read cycle, with no credit and no stage B.
