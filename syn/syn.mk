@@ -31,7 +31,7 @@ $(addprefix synth/,$(SYN_DESIGNS) $(SYN_TOPS)): synth/%:
 # Units that meet timing in make synth are laid out, one at a time, each from
 # the same config and SDC. A unit past 40,000 cells is laid out at reduced
 # sizes set by its parameters.
-PNR_DESIGNS ?= direct/refresh direct/scrub direct/datapath direct/phy_if
+PNR_DESIGNS ?= direct/refresh direct/scrub switched/scrub direct/datapath direct/phy_if
 PNR_CORES   ?= 2
 
 .PHONY: pnr $(addprefix pnr/,$(PNR_DESIGNS))
