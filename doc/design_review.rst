@@ -78,7 +78,7 @@ each build. A finding whose coverage is incomplete says so.
    DR-14  One-cycle admission could not close at       Timing      Two admission stages on registered queue     ``qos`` (idle path latency). In pre-layout
           600 MHz                                                  head summaries, stage A skipped when empty   synthesis of the direct build
                                                                                                                 (``make synth``, the README's synthesis
-                                                                                                                table) the QoS unit misses by 24 ps,
+                                                                                                                table) the QoS unit meets 600 MHz,
                                                                                                                 and the tracker misses by 134 ps from
                                                                                                                 ``i_adm_req`` to ``o_wb_write``
    DR-15  Selection masked in-flight picks one cycle   Protocol    Pick history that masks banks and moves      ``sched``, ``direct_corner_history_faw``,

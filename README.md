@@ -80,7 +80,7 @@ and maximum delays on every port and a one-core-period data-path limit on the
 paths into a synchronizer's first stage and out of a crossing FIFO slot in place of
 an asynchronous clock group. `make pnr` lays out each unit that meets timing in
 `make synth` (by default the direct build's refresh, scrub, data path and PHY
-interface, each at full size) with the stock flow from the same config and SDC, and
+interface and the switched build's scrub, each at full size) with the stock flow from the same config and SDC, and
 `syn/scripts/pnr_check.py` fails it on a missing report or figure, an unparsed line,
 an unrouted net, a router DRC violation or negative setup or hold slack at the WC
 or BC corner. `make gate-control`, `make gate-netlist`, `make gate-sim` and `make gate-reset`
@@ -166,8 +166,8 @@ this tree.
 | decode (direct) | 45,880 | 4,233 | +193 ps | `o_req[23]`, register to port |
 | decode (switched) | 59,760 | 5,439 | +193 ps | `o_err_report[42]`, register to port |
 | extent_mgr (direct), by module | 159,920 | 20,846 | +149 ps | a clear slot state register to `o_clear_active[1]` |
-| qos (direct) | 129,885 (48 macros) | 19,853 | -24 ps | the request stage's ask through the arbiter back to its next ask, register to register, 30 cells. Inputs +138 ps |
-| qos (switched), by module | 369,338 (16 macros) | 41,899 | -1,018 ps | the request stage's rank through the arbiter and budget unit to its next request, register to register. Inputs -100 ps, `i_req_valid[0]` to the request stage's ask |
+| qos (direct) | 132,213 (48 macros) | 20,002 | +90 ps | `i_qos_host[39]` to a token bucket's level. Register to register +122 ps, the request stage's rank through the arbiter to its next ask |
+| qos (switched), by module | 371,262 (16 macros) | 42,054 | -1,008 ps | the request stage's rank through the arbiter and budget unit to its next request, register to register. Inputs -61 ps, `i_clear_done[3]` to the hold unit's demand register |
 | tracker (direct), by module | 222,231 | 25,493 | -796 ps | `i_col_issue[20]` to `o_sched_alloc[110]` through the unit. Also `i_col_issue[7]` to a partition's write pins -249 ps, a partition's read valid to `o_sched_alloc[33]` -99 ps |
 | tracker (switched), by module | 212,710 | 24,447 | -814 ps | `i_col_issue[24]` to `o_sched_alloc[147]` through the unit. Also `i_col_issue` to a partition's write pins -250 ps, `i_dp_line_valid` to `o_dp_line_ready` -201 ps, `i_adm_valid` to `o_wb_write` -147 ps |
 | sched (direct) | 144,030 | 16,060 | -195 ps | `i_alloc[24]` to the read queue's ACT-ready register; `o_ref_done` -13 ps |
@@ -202,15 +202,16 @@ minutes, 20,740 CPU-s). The commits after it change the README and documents alo
 
 `make pnr` (ASAP7, stock OpenROAD flow, one config and SDC) gave the layouts below
 under the port arrivals above, each at full size on the named commit, whose RTL,
-config and SDC for that unit are those of this tree. These are the four units of
+config and SDC for that unit are those of this tree. These are the five designs of
 the default `PNR_DESIGNS`, and `syn/scripts/pnr_check.py` passed each of them. The
 scrubber's 2,724 pins do not fit along the edge of a die at 40% utilization, so its
-core is drawn at 18%, and the PHY interface's core is drawn at 30%.
+core is drawn at 18% in both builds, and the PHY interface's core is drawn at 30%.
 
 | Unit (build), size | Commit | Cells | Area (um2) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | Routed nets | DRC | Flow time |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | refresh (direct), full size | 9f27eed | 4,592 | 598 | 41% | +72.8 ps | +102.5 ps | +255.9 ps | +41.3 ps | 4,292 of 4,292 | 0 | 12 min |
 | scrub (direct), full size | 9f27eed | 9,935 | 1,104 | 22% | +56.3 ps | +87.2 ps | +230.5 ps | +41.6 ps | 10,969 of 10,969 | 0 | 24 min |
+| scrub (switched), full size | d320080 | 8,831 | 1,005 | 22% | +60.7 ps | +90.9 ps | +233.8 ps | +42.2 ps | 9,526 of 9,526 | 0 | 27 min |
 | phy_if (direct), full size | 8a68763 | 29,043 | 3,864 | 32% | +179.5 ps | +73.0 ps | +217.0 ps | +36.9 ps | 28,272 of 28,272 | 0 | 75 min |
 | datapath (direct), full size, 24 macros | 8a68763 | 28,759 | 6,246 | 42% | +58.5 ps | +51.5 ps | +236.3 ps | +17.0 ps | 29,464 of 29,464 | 0 | 66 min |
 
@@ -322,9 +323,9 @@ weakness found while building the block. A release needs every one of them close
   so the limit is either the 16 zero writes it lets wait for their admission report
   or the QoS rule of fewer than 8 writes of a subchannel on idle capacity. Which one
   was not measured.
-- Timing at 600 MHz is not closed before layout in four units, seven designs of the
-  table above (both builds of the tracker, host port and QoS unit, and the
-  scheduler), under port budgets that sum to one core period (`make synth`).
+- Timing at 600 MHz is not closed before layout in four units, six designs of the
+  table above (both builds of the tracker and host port, the switched QoS unit and
+  the scheduler), under port budgets that sum to one core period (`make synth`).
   - The tracker misses by 796 ps direct and 814 ps switched on the chain from the
     scheduler's column issue through the tracker to the scheduler's allocation
     input. In the direct build it takes about 946, 463 and 955 ps in the three units
@@ -342,16 +343,12 @@ weakness found while building the block. A release needs every one of them close
     the same cycle, and the arrivals are set per module for both builds, so that
     path gets a budget of -35% of the period. Both host ports miss hold by 2 ps
     before layout at the register-file macro pins, with no hold repair.
-  - The switched QoS misses by 1,018 ps inside the unit, on the single-cycle loop
+  - The switched QoS misses by 1,008 ps inside the unit, on the single-cycle loop
     from the request stage's rank through the arbiter of 16 hosts and the budget
-    unit to the next request. The direct QoS, with four hosts, misses by 24 ps on
-    the same kind of loop, from the request stage's ask through the arbiter to its
-    next ask, 30 cells deep. A synthesis of an earlier state of the repaired token
-    bucket gave +27 ps on that loop, and the tree before the repair gave +62 ps as
-    its worst path overall, so the loop has no margin left. The switched unit's
-    inputs miss by 100 ps (`i_req_valid[0]` to the request stage's ask), where the
-    tree before the repair missed by 79 ps (`i_clear_done` to the hold unit's
-    demand register). Closing these needs the arbitration split over two cycles.
+    unit to the next request. The arbiter of 34 requesters alone takes about
+    1.7 ns, and the read count, budget and request stage about 950 ps after it.
+    Its inputs miss by 61 ps (`i_clear_done[3]` to the hold unit's demand
+    register). Closing these needs the arbitration split over two cycles.
   - The scheduler misses by 195 ps from its allocation input to the read queue's
     ACT-ready register, and by 13 ps and 7 ps to `o_ref_done` and `o_fw_done`.
   - The switched host port also misses by 224 ps on its response credit loop,
@@ -395,9 +392,13 @@ weakness found while building the block. A release needs every one of them close
   state of the 256 banks is over a quarter of the cells and is fixed by the DRAM
   geometry. At the reduced sizes the control run's bandwidth-class reads took 2,383
   core cycles on average and at most 43,898, for a reason not measured.
-- `make pnr` passes for the refresh, scrub, PHY interface and data path units. The
-  other units are over 40,000 cells without reduced sizes for layout, or miss
-  timing, so the block does not pass `make pnr` as a whole.
+- `make pnr` passes for the refresh, scrub (both builds), PHY interface and data path
+  units. The other units are over 40,000 cells without reduced sizes for layout, or
+  miss timing, so the block does not pass `make pnr` as a whole. The direct address
+  decoder meets timing in `make synth`, but its layout stops at pin placement: its
+  26,475 pins need a die perimeter of 2,542 um, and a core at 40% utilization gives
+  420 um. The direct register block stops there too, with 10,395 pins against a
+  perimeter of 509 um that needs 998 um.
 - `.ci/run` misses its aims of ten minutes and of half an hour on eight cores. On
   two cores it passed in 4,324 s (72 minutes, 8,334 CPU-s, on 442a482), and in
   4,713 s on commit 8a68763, both confined with `taskset` while other work ran on the
