@@ -184,18 +184,18 @@ Hold is not repaired before layout, so the 2 ps hold misses at register-file mac
 pins are left to the layout's repair.
 
 Other results of the last run of `.ci/run` are below. It ran in a fresh clone with
-an empty HOME on commit 4f67498, on all eight cores while a layout used four of them
-and two QoS syntheses and two test builds ran beside it, and passed in 3,619 s (60
-minutes, 20,740 CPU-s). The commits after it change the README and documents alone.
+an empty HOME on commit 6da128d, confined to four cores with `taskset` (six from the
+middle of its test runs on) while other work used the rest, and passed in 5,521 s
+(92 minutes, 19,906 CPU-s). The commits after it change the README alone.
 
 | Check | Result |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang clean on both builds, waivers in `rtl/lint/waivers.vlt`. 87 s |
-| `make test` | 236 tests: 229 passed, 7 known failures (`sched_latency`, `sched_latency_hot`, `direct_bandwidth`, `direct_lat_load_all_bank`, `switched_lat_load_all_bank`, `direct_lat_hot_garnet`, `direct_clear_idle`), none failed. 2,789 s and 15,102 CPU-s |
-| `make elab` | No latch, loop, undriven or multiply driven net in either build. 188 s |
-| `make coverage` | Verilator line and branch points of `rtl/`, from the data of every passing run of `make test`: lines 764 of 767 (99.6%), branches 1,192 of 1,200 (99.3%), no exclusions. Cover points: 50 of 50 hit. 16 s |
-| `make formal` | Eight proofs pass, and a time-out or undecided proof fails the target. Unbounded: `age_matrix` (4 entries), `sched_dir` and `refresh` in all-bank mode. Bounded: `refresh` in same-bank mode at depth 50, `tracker` (one partition at full size, two lines) at depth 13 with a cover task, `tracker_fill` (one partition at 4 entries) at depth 16 with a cover task, `sched_queue` at depth 12, `cdc_fifo` in both directions at depth 80 with a cover task (no flush that drops stored words is reached, see the known issues), and `extent_mgr` at depth 13. 943 s and 1,562 CPU-s, of which `cdc_fifo` took 829 s and 1,024 CPU-s |
-| `make mutants` | 33 rows, 30 live (M05, M16 and M30 lost their lines in rewrites). 25 killed, 3 proved equivalent (M18, M22, M25), M19 and M21 survived and are waived, none else survived. 717 s, 58.8 CPU-minutes |
+| `make lint` | Verilator `-Wall` and slang clean on both builds, waivers in `rtl/lint/waivers.vlt`. 103 s |
+| `make test` | 236 tests: 229 passed, 7 known failures (`sched_latency`, `sched_latency_hot`, `direct_bandwidth`, `direct_lat_load_all_bank`, `switched_lat_load_all_bank`, `direct_lat_hot_garnet`, `direct_clear_idle`), none failed. 4,419 s and 14,906 CPU-s |
+| `make elab` | No latch, loop, undriven or multiply driven net in either build. 375 s |
+| `make coverage` | Verilator line and branch points of `rtl/`, from the data of every passing run of `make test`: lines 768 of 771 (99.6%), branches 1,200 of 1,208 (99.3%), no exclusions. Cover points: 50 of 50 hit. 23 s |
+| `make formal` | Eight proofs pass, and a time-out or undecided proof fails the target. Unbounded: `age_matrix` (4 entries), `sched_dir` and `refresh` in all-bank mode. Bounded: `refresh` in same-bank mode at depth 50, `tracker` (one partition at full size, two lines) at depth 13 with a cover task, `tracker_fill` (one partition at 4 entries) at depth 16 with a cover task, `sched_queue` at depth 12, `cdc_fifo` in both directions at depth 80 with a cover task (no flush that drops stored words is reached, see the known issues), and `extent_mgr` at depth 13. 1,579 s and 1,409 CPU-s, of which `cdc_fifo` took 1,059 s and 908 CPU-s |
+| `make mutants` | 33 rows, 30 live (M05, M16 and M30 lost their lines in rewrites). 25 killed, 3 proved equivalent (M18, M22, M25), M19 and M21 survived and are waived, none else survived. 975 s, 50.0 CPU-minutes |
 | `make model` | All five checks pass (`make model`, run outside CI on this tree's decoder RTL), with the extent model holding the stage B registered reads and the clear engine's demand register |
 
 ## Place and route
@@ -398,14 +398,20 @@ weakness found while building the block. A release needs every one of them close
   decoder meets timing in `make synth`, but its layout stops at pin placement: its
   26,475 pins need a die perimeter of 2,542 um, and a core at 40% utilization gives
   420 um. The direct register block stops there too, with 10,395 pins against a
-  perimeter of 509 um that needs 998 um.
+  perimeter of 509 um that needs 998 um. A trial of it at 9% utilization, outside
+  the tree's config, passed pin placement, placement, clock tree synthesis and global
+  routing, and the machine stopped its detailed routing for lack of memory at
+  12.6 GB, so it has no result.
 - `.ci/run` misses its aims of ten minutes and of half an hour on eight cores. On
   two cores it passed in 4,324 s (72 minutes, 8,334 CPU-s, on 442a482), and in
   4,713 s on commit 8a68763, both confined with `taskset` while other work ran on the
   other six cores. On all eight cores it passed in 2,660 s (44 minutes, 12,785 CPU-s,
   on 18d9ee3), and in 3,619 s (60 minutes) on 4f67498 while a layout held four of
-  the cores (table above). The six tests added since 442a482 took 292 CPU-s of runs
-  in that run and need no new build, and no two-core run was made with them. On two cores `make test` took 3,406 s, of which the 38 test
+  the cores. On four to six cores it passed in 5,521 s on 6da128d (table above). The
+  six tests added since 442a482 took 292 CPU-s of runs on 4f67498 and need no new
+  build. A two-core run with them was started on 192e9ca and stopped after 92
+  minutes in `make test`, because memory pressure from other work had stretched its
+  direct top-level build to 2,029 s, so no two-core figure with them exists. On two cores (442a482) `make test` took 3,406 s, of which the 38 test
   builds took 2,170 CPU-s (the direct and switched top-level builds 667 and 598) and
   the runs 3,726 CPU-s, and `make mutants` took 811 s after it. The longest runs
   are `decode_clear_full` (the only full-size clear, 175 CPU-s), `direct_stress_flint`
